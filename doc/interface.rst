@@ -1,0 +1,677 @@
+==============================================
+Caloocan-IST in-system self-test manager
+==============================================
+
+--------------------------------
+Interface specification
+--------------------------------
+
+.. contents::
+   :depth: 2
+
+1 Design
+========
+
+Caloocan-IST screens the worker cores of a many-core RV64 chip for permanent
+faults while they stay in service. A library of up to 256 snippet images lives
+in DRAM. The global controller fetches one image at a time over a 128-bit AXI4
+read port, checks its CRC-32C and broadcasts it on a 64-bit ring to every
+cluster tester. A cluster tester keeps two snippet buffers. One is active and
+serves the cores, and the other is filled by the ring. When the window of the
+active image ends and the next image is complete everywhere, a rotate command
+swaps the buffers.
+
+A cluster tester asks the job dispatcher for an idle core, drains and isolates
+it, resets it into the snippet and compacts its retire trace and stores into a
+64-bit signature. The core is then handed back. A job request for a claimed
+core aborts the snippet and returns the core within 48 cycles. Every verdict
+travels back to the global fault manager, which records passes in a bitmap,
+reruns first failures in a later window and logs failures. A core that fails
+twice is quarantined and is never dispatched again.
+
+The block runs on one clock, ``clk_i``, at 333 MHz. The parameters below set
+its size.
+
+.. table:: Parameters
+
+   =================  =========  ==============================================
+   Parameter          Default    Meaning
+   =================  =========  ==============================================
+   ``NUM_CLUSTERS``   16         cluster testers on the ring, 1 to 16
+   ``WRAPPER_EN``     1          build the test-access wrapper
+   =================  =========  ==============================================
+
+Every cluster serves four cores. Core ``c`` belongs to cluster ``c / 4``. The
+number of cores is ``NUM_CORES = 4 * NUM_CLUSTERS``.
+
+2 Ports
+=======
+
+All ports are synchronous to ``clk_i`` except the wrapper ports, which are
+synchronous to ``wrck_i``. Per-core ports are packed arrays indexed by core
+number. The table below lists the ports other than the core AXI ports.
+
+.. table:: Global ports
+
+   =========================  =====  ======================  ===================================================
+   Port                       Dir    Width                   Description
+   =========================  =====  ======================  ===================================================
+   ``clk_i``                  in     1                       clock
+   ``sys_rst_ni``             in     1                       chip reset, synchronous, active low
+   ``mgr_rst_ni``             in     1                       manager reset, synchronous, active low
+   ``apb_*``                  \-     \-                      APB4 completer (section 4)
+   ``irq_o``                  out    1                       level interrupt
+   ``lib_ar_*``, ``lib_r_*``  \-     \-                      AXI4 read manager, 128-bit data, 40-bit address
+   ``disp_claim_req_o``       out    NUM_CORES               claim request per core
+   ``disp_claim_gnt_i``       in     NUM_CORES               claim grant per core
+   ``disp_job_req_i``         in     NUM_CORES               dispatcher wants the core back
+   ``disp_eligible_o``        out    NUM_CORES               core may be dispatched
+   ``core_rst_no``            out    NUM_CORES               core reset, active low
+   ``core_test_boot_o``       out    NUM_CORES               core boots at ``core_boot_addr_o``
+   ``core_boot_addr_o``       out    NUM_CORES x 40          test boot address
+   ``core_ret_valid_i``       in     NUM_CORES x 2           retire lane valid
+   ``core_ret_pc_i``          in     NUM_CORES x 2 x 64      retired PC
+   ``core_ret_rd_i``          in     NUM_CORES x 2 x 5       destination register
+   ``core_ret_wen_i``         in     NUM_CORES x 2           write-back enable
+   ``core_ret_data_i``        in     NUM_CORES x 2 x 64      write-back data
+   ``wrck_i``                 in     1                       wrapper clock
+   ``wrst_ni``                in     1                       wrapper reset, synchronous to ``wrck_i``
+   ``wsi_i``                  in     1                       wrapper serial input
+   ``wso_o``                  out    1                       wrapper serial output
+   ``wr_select_wir_i``        in     1                       SelectWIR
+   ``wr_capture_i``           in     1                       CaptureWR
+   ``wr_shift_i``             in     1                       ShiftWR
+   ``wr_update_i``            in     1                       UpdateWR
+   =========================  =====  ======================  ===================================================
+
+Every core has four AXI4 ports, listed in the next table. All have 40-bit
+addresses, 64-bit data and 4-bit IDs. The instruction ports carry only the read
+channels. Signal names follow the pattern ``<port>_<channel>_<field>``, for
+example ``core_d_aw_addr_i`` or ``net_i_r_valid_i``, with the fields ``id``,
+``addr``, ``len``, ``size``, ``burst``, ``lock``, ``cache``, ``prot``,
+``valid`` and ``ready`` on AR and AW, ``id``, ``data``, ``resp``, ``last``,
+``valid`` and ``ready`` on R, ``data``, ``strb``, ``last``, ``valid`` and
+``ready`` on W, and ``id``, ``resp``, ``valid`` and ``ready`` on B.
+
+.. table:: Core AXI ports
+
+   ==========  ========================  ========================================
+   Prefix      Block role                Channels
+   ==========  ========================  ========================================
+   ``core_i``  subordinate to the core   AR, R
+   ``core_d``  subordinate to the core   AR, R, AW, W, B
+   ``net_i``   manager to the network    AR, R
+   ``net_d``   manager to the network    AR, R, AW, W, B
+   ==========  ========================  ========================================
+
+3 Clocks and resets
+===================
+
+There are three reset domains. Each reset is synchronous to its clock and
+active low.
+
+.. table:: Reset domains
+
+   ========  =========  ====================================  =====================================================
+   Domain    Clock      Reset                                 Contents
+   ========  =========  ====================================  =====================================================
+   core      clk_i      ``sys_rst_ni``                        port gating, outstanding counters, claim state,
+                                                              core reset control, quarantine and suspect state,
+                                                              library fetch AR register and beat counter
+   manager   clk_i      ``sys_rst_ni`` and ``mgr_rst_ni``     everything else on ``clk_i``
+   wrapper   wrck_i     ``wrst_ni``                           WIR, WBY, data register, wrapper side of the CDC
+   ========  =========  ====================================  =====================================================
+
+``sys_rst_ni`` is asserted together with the cores, the dispatcher and the
+network. After it every core is in pass-through, no core is claimed or
+quarantined, ``disp_claim_req_o`` is low, ``disp_eligible_o`` is all ones,
+``core_rst_no`` is high and ``core_test_boot_o`` is low.
+
+``mgr_rst_ni`` alone resets the manager while jobs keep running. Its effects
+are listed below.
+
+* APB holds ``apb_pready_o`` low while the manager is in reset. A transfer
+  that was in its access phase completes after the reset with the reset
+  values.
+* Every claimed core is aborted exactly as by a job request (section 6.4).
+  Its claim request falls within 48 cycles of the first reset cycle. No new
+  claim request is raised until the manager reset has ended.
+* Quarantine and suspect state survive. ``disp_eligible_o`` does not change.
+* Cores in pass-through are not affected. Their traffic continues.
+* The library fetch completes an AR that was presented before the reset and
+  accepts and discards every read beat still owed by the network. It issues
+  no new AR until all old beats have arrived.
+* Images in flight on the ring are lost. All buffers are free after the reset,
+  and no epoch is open. Registers return to their reset values. The syndrome
+  log and the pass bitmaps are emptied.
+
+The wrapper reset is described in section 12.
+
+4 Registers
+===========
+
+4.1 Access rules
+----------------
+
+The APB4 completer has a 16-bit byte address and 32-bit data. ``pstrb`` must
+be all ones on writes and ``pprot`` is ignored. Registers answer with
+``pready`` high in the access phase (no wait state). The descriptor table, the
+pass bitmap and the command registers insert wait states, as listed.
+``pslverr`` is raised and the write has no effect in these cases:
+
+* an address that is not mapped,
+* a write to a read-only register,
+* a write with ``pstrb`` other than ``4'hF``,
+* a value outside the legal range of its field, where the table gives one.
+
+Reads of an unmapped address return zero with ``pslverr``. Reserved bits read
+as zero.
+
+4.2 Map
+-------
+
+The register map is listed below. Access types are RW (read and write), RO
+(read only), W1C (write one to clear), WO (write only, reads as zero) and W1P
+(write one for a pulse, reads as zero).
+
+.. table:: Register map
+
+   ==========  ====================  ======  ============  ==========================================================
+   Offset      Name                  Access  Reset         Fields
+   ==========  ====================  ======  ============  ==========================================================
+   0x0000      ID                    RO      0x43495354    identifier
+   0x0004      PARAMS                RO      \-            [7:0] NUM_CLUSTERS, [15:8] cores per cluster (4),
+                                                           [16] WRAPPER_EN
+   0x0008      CTRL                  RW      0             [0] TEST_EN, [1] EPOCH_AUTO, [2] EPOCH_OPEN (W1P),
+                                                           [3] EPOCH_CLOSE (W1P)
+   0x000C      STATUS                RO      0             [0] epoch open, [1] sequencer busy, [7:4] epoch tag,
+                                                           [15:8] snippet of the active window, [16] window valid
+   0x0010      WINDOW_LEN            RW      20000         [31:0] window length in cycles, at least 1
+   0x0014      EPOCH_DEADLINE        RW      0             [31:0] epoch deadline in cycles, 0 disables
+   0x0018      TEST_BASE_LO          RW      0             [31:12] test window base, bits [11:0] read as zero
+   0x001C      TEST_BASE_HI          RW      0             [7:0] test window base bits [39:32]
+   0x0020      SCR_BASE_LO           RW      0x00001000    [31:10] scratch window base, bits [9:0] read as zero
+   0x0024      SCR_BASE_HI           RW      0             [7:0] scratch window base bits [39:32]
+   0x0028      RST_PULSE             RW      16            [5:0] abort reset pulse in cycles, 1 to 32
+   0x002C      DRAIN_LIMIT           RW      1024          [15:0] drain limit in cycles, at least 1
+   0x0030      IRQ_STATUS            W1C     0             interrupt causes (table below)
+   0x0034      IRQ_ENABLE            RW      0             interrupt enables, same bits
+   0x0040      ROT_LEN               RW      1             [8:0] rotation table length, 1 to 256
+   0x0044      EPOCH_COUNT           RO      0             [31:0] epochs opened since reset
+   0x0050      QUAR_LO               RO      0             quarantined cores 31 to 0
+   0x0054      QUAR_HI               RO      0             quarantined cores 63 to 32
+   0x0058      QUAR_SET              WO      \-            [5:0] core to quarantine, below NUM_CORES, wait states
+   0x005C      QUAR_CLR              WO      \-            [5:0] core to release, below NUM_CORES, wait states
+   0x0060      SUSPECT_CLR           WO      \-            [5:0] core whose suspect state is cleared, wait states
+   0x0070      LOG_STATUS            RO      0             [7:0] entries, [31:16] entries lost to overflow
+   0x0074      LOG_META              RO      0             head entry: [5:0] core, [13:6] snippet, [17:14] epoch,
+                                                           [19:18] cause, [21:20] class
+   0x0078      LOG_COUNTS            RO      0             head entry: [19:0] retired, saturated
+   0x007C      LOG_SIG_LO            RO      0             head entry: observed signature [31:0]
+   0x0080      LOG_SIG_HI            RO      0             head entry: observed signature [63:32]
+   0x0084      LOG_POP               W1P     \-            [0] removes the head entry
+   0x0088      LOG_CYCLES            RO      0             head entry: [21:0] cycles, saturated
+   0x0090      PASS_SEL              RW      0             [7:0] snippet, [8] previous epoch's map
+   0x0094      PASS_LO               RO      \-            passed cores 31 to 0 of the selected row, wait states
+   0x0098      PASS_HI               RO      \-            passed cores 63 to 32 of the selected row, wait states
+   0x0400      ROT_TABLE[256]        RW      0             [7:0] snippet index, one entry every 4 bytes
+   0x1000      DESC[256]             RW      0             descriptor, 16 bytes an entry (section 4.3), wait states
+   ==========  ====================  ======  ============  ==========================================================
+
+The LOG registers show the head of the syndrome log and read as zero when it
+is empty.
+
+The interrupt bits are listed below. ``irq_o`` is the OR of
+``IRQ_STATUS & IRQ_ENABLE``. A cause sets its bit when the event happens,
+whatever the enable.
+
+.. table:: Interrupt causes
+
+   =====  ================  ==============================================================
+   Bit    Name              Set when
+   =====  ================  ==============================================================
+   0      EPOCH_DONE        an epoch closes complete
+   1      EPOCH_MISSED      an epoch closes at its deadline
+   2      IMAGE_BAD         an image ends with a CRC error, an AXI error or a bad descriptor
+   3      QUARANTINE        a core is quarantined by a verdict
+   4      LOG               an entry is written to the syndrome log
+   5      LOG_OVERFLOW      an entry is lost because the log is full
+   6      RETRY_DROP        a queued retry is dropped
+   =====  ================  ==============================================================
+
+4.3 Descriptor table
+--------------------
+
+Each descriptor takes 16 bytes at ``0x1000 + 16 * index``. The words are listed
+below. Every access to the table takes at least two wait states, because the
+table is a single-port RAM shared with the sequencer. A write is a
+read-modify-write of the whole entry and sets its status to NEW.
+
+.. table:: Descriptor words
+
+   ======  ============================================================================
+   Word    Fields
+   ======  ============================================================================
+   0       image address [31:0], bits [7:0] must be zero
+   1       [7:0] image address [39:32], [28:16] image length in bytes
+   2       [31:0] expected CRC-32C of the image
+   3       [0] enable, [6:4] status (read only): 0 NEW, 1 GOOD, 2 CRC_ERR, 3 AXI_ERR,
+           4 BAD_DESC
+   ======  ============================================================================
+
+A descriptor is legal when its address is 256-byte aligned and its length is a
+multiple of 16 between 32 and 4096. An illegal descriptor is marked BAD_DESC
+when it is chosen, without any AXI traffic. A snippet may be chosen only while
+it is enabled and its status is NEW or GOOD.
+
+5 Images
+========
+
+5.1 Format
+----------
+
+An image is a header of four 64-bit words followed by code and a scratch
+template, stored little-endian. The header layout is listed below.
+
+.. table:: Image header
+
+   ======  ==========  ======================================================
+   Word    Bits        Field
+   ======  ==========  ======================================================
+   0       [7:0]       snippet number (informational)
+   0       [31:16]     entry offset in bytes, a multiple of 4, below the length
+   0       [47:32]     template offset in bytes, a multiple of 32
+   0       [63:48]     template length in bytes, a multiple of 8, at most 1024
+   1       [19:0]      expected retire count, at least 1
+   1       [53:32]     cycle limit, at least 1
+   2       [63:0]      golden signature
+   3       [63:0]      reserved, zero
+   ======  ==========  ======================================================
+
+The template must lie inside the image. All reserved bits are zero.
+
+5.2 CRC
+-------
+
+The CRC is CRC-32C (Castagnoli, reflected polynomial 0x82F63B78, initial value
+0xFFFFFFFF, final XOR 0xFFFFFFFF) over all bytes of the image in address order.
+The CRC of the ASCII string ``123456789`` is 0xE3069283.
+
+5.3 Fetch
+---------
+
+The library fetch reads an image with INCR bursts of 16 beats of 16 bytes and
+ARID 0. Every burst starts on a 256-byte boundary and the last one is shortened
+to the image length. Up to four bursts are outstanding. ``lib_r_ready_o`` is
+high whenever a burst is outstanding, so R is never stalled. The outcome of a
+fetch is listed below.
+
+.. table:: Fetch outcomes
+
+   ======================================  =============  ===================================
+   Event                                   New status     Image on the ring
+   ======================================  =============  ===================================
+   all beats OKAY, CRC matches             GOOD           ends good, can be run
+   all beats OKAY, CRC differs             CRC_ERR        ends bad, never run
+   any beat with RRESP other than OKAY     AXI_ERR        ends bad, never run
+   illegal descriptor                      BAD_DESC       ends bad, never run, no AXI traffic
+   ======================================  =============  ===================================
+
+After a read error the remaining beats of issued bursts are accepted and
+dropped and no further burst is issued. An image that ends bad is never
+blamed on a core, and ``IRQ_STATUS.IMAGE_BAD`` is set.
+
+6 Dispatcher handshake and ownership
+====================================
+
+6.1 Ownership
+-------------
+
+The tester owns core ``c`` exactly while ``disp_claim_gnt_i[c]`` is high. The
+handshake is four-phase. Request rises, grant rises, request falls, grant
+falls. The dispatcher raises grant only while request is high and the core is
+idle with no job queued for it, and never dispatches to a granted core. The
+block raises request only when it has a snippet for the core or must fence it,
+lowers it only after grant, and does not raise it again until grant has been
+sampled low.
+
+6.2 Claim and run
+-----------------
+
+The run of core ``c`` goes through the states below.
+
+.. table:: Claim states
+
+   ===============  ==============================================================================
+   State            Behaviour
+   ===============  ==============================================================================
+   IDLE             pass-through, request low
+   REQUEST          pass-through, request high, waiting for grant
+   DRAIN            grant high, traffic already presented and accepted completes, new requests held
+   INIT             core reset asserted, ports steered locally, scratch initialised
+   RUN              core reset released, core starts at ``core_boot_addr_o``
+   END              core reset asserted, local reads flushed, verdict handed to the cluster
+   RELEASE          request low, core in reset, ports gated, waiting for grant low
+   ===============  ==============================================================================
+
+In the first cycle in which grant is sampled high the run is bound to the
+cluster's active buffer. If the cluster no longer wants the core to run that
+buffer (the snippet is no longer needed, the window has rotated or the epoch
+has closed), request falls in the next cycle and the core is not touched.
+
+In DRAIN, an AR or AW whose VALID was already high in the grant cycle is
+forwarded to the network until it is accepted, because AXI forbids withdrawing
+it. W beats of write bursts whose AW was accepted by the network, or is being
+forwarded, are forwarded too. Responses flow back to the core. Every other
+request is held (VALID not forwarded, READY low). When the outstanding
+counters of both ports are zero the core reset is asserted and INIT starts. A
+drain that has not finished after ``DRAIN_LIMIT`` cycles ends in RELEASE
+without a run. Its outstanding traffic keeps its normal path until grant
+falls.
+
+In INIT the scratch RAM is filled, the template first and zeros after it, and
+the compactor is cleared. INIT lasts at least 130 cycles. In RUN the core
+executes the snippet from ``TEST_BASE + entry offset``. ``core_test_boot_o``
+is high and ``core_boot_addr_o`` holds that address from INIT to the end of
+RUN.
+
+RUN ends with a verdict as listed in section 8.4. In END the core reset is
+asserted, local read responses still owed are dropped and the verdict is
+classified by the cluster. If the verdict quarantines the core,
+``disp_eligible_o[c]`` falls before request falls. Request then falls.
+
+In RELEASE the core stays in reset with its ports gated until grant is sampled
+low. In the cycle after that the ports return to pass-through, the core reset
+is released and ``core_test_boot_o`` falls, unless the core is quarantined.
+
+6.3 Local traffic and the network
+---------------------------------
+
+While grant is high no AR, AW or W of the core reaches the network except the
+drain traffic of section 6.2. Network responses that arrive while the core's
+ports are steered locally are accepted and dropped. In pass-through every
+channel passes combinationally in both directions, with no added cycle.
+
+6.4 Abort
+---------
+
+A job request for a claimed core aborts the claim from any state from the
+grant cycle to END. An abort is the first cycle in which
+``disp_job_req_i[c]`` and ``disp_claim_gnt_i[c]`` are both sampled high while
+the request is high.
+
+* Abort in the grant cycle or in DRAIN: request falls in the next cycle. The
+  core is not reset. Forwarded drain traffic completes on its normal path, and
+  every other request is held until grant is sampled low.
+* Abort in INIT, RUN or END: the core reset is asserted for ``RST_PULSE``
+  cycles counted from the abort, local read responses are flushed within the
+  pulse, and request falls when the pulse ends. No verdict is produced, and
+  the core may be claimed again in the same window.
+
+From the abort cycle to the first cycle in which ``disp_claim_req_o[c]`` is
+low, at most 48 cycles pass, whatever the state and the traffic. The
+dispatcher's own delay in lowering grant is outside this bound. A manager
+reset aborts every claimed core in the same way, counted from its first cycle.
+
+6.5 Quarantine
+--------------
+
+A quarantined core has ``disp_eligible_o[c]`` low. A core quarantined by a
+verdict stays in reset with its ports gated after grant falls. A core
+quarantined by ``QUAR_SET`` while it is not claimed raises a claim request at
+once, is drained when granted, is then held in reset with its ports gated,
+and its request falls. A core quarantined by ``QUAR_SET`` while claimed
+finishes or aborts its run as usual and is fenced at its release.
+``QUAR_CLR`` clears quarantine and suspect state. The core then leaves reset
+in pass-through, once its grant is low, and ``disp_eligible_o[c]`` rises.
+Quarantine survives a manager reset.
+
+7 Core ports under test
+=======================
+
+7.1 Windows
+-----------
+
+While a core is steered locally its two ports are served by the block. Three
+address ranges are defined, listed below. ``L`` is the image length of the
+bound buffer.
+
+.. table:: Local windows
+
+   ===========================================  ===========  ==============================================
+   Range                                        Reads        Writes
+   ===========================================  ===========  ==============================================
+   ``TEST_BASE`` to ``TEST_BASE + L - 1``       image data   blocked, errant access
+   ``SCR_BASE`` to ``SCR_BASE + 1023``          scratch      scratch
+   anything else                                zeros, OKAY  blocked, errant access
+   ===========================================  ===========  ==============================================
+
+Reads and writes that are served answer OKAY. A blocked write is answered
+DECERR and its W beats are taken. An errant access ends the run at once with
+cause ERRANT. A burst is judged by the address of each beat.
+
+Both ports accept FIXED, INCR and WRAP bursts of up to 256 beats (WRAP of 2,
+4, 8 or 16) with ``size`` up to 8 bytes. Responses are returned in order with
+the request's ID. Each port holds one read burst at a time, and the data port
+one write burst at a time.
+
+7.2 Snippet buffer
+------------------
+
+A buffer holds one image of up to 4096 bytes as 128 rows of 32 bytes in two
+single-port banks, even rows in bank 0 and odd rows in bank 1. Each core port
+has a one-row line buffer. A bank serves one row read a cycle and arbitrates
+round robin among the eight ports of the cluster, so every port is served
+within eight cycles of asking.
+
+7.3 Scratch
+-----------
+
+The scratch is 1 KiB per core. In INIT the template (``template length``
+bytes from ``template offset`` of the bound image) is copied to scratch offset
+0 and the rest is zeroed.
+
+8 Response compactor and verdict
+================================
+
+8.1 Fold function
+-----------------
+
+Both compactor registers use one step function, with ``S`` the 64-bit state
+and ``x`` a 64-bit input word::
+
+   M(S, x) = {S[62:0], 1'b0} ^ (S[63] ? 64'h1B : 64'h0) ^ x
+
+8.2 Retire register
+-------------------
+
+``R`` is zero at the start of RUN. Each counted retired instruction folds two
+words, in program order, lane 0 before lane 1::
+
+   a = pc ^ {wen, rd[4:0], 58'b0}
+   b = wen ? data : 64'h0
+   R = M(M(R, a), b)
+
+Retires are counted while the core is in RUN. A lane 1 retire is taken only
+with a lane 0 retire in the same cycle. Counting stops exactly at the expected
+retire count, so a lane 1 retire in the same cycle as the last counted one is
+not folded.
+
+8.3 Store register
+------------------
+
+``T`` is zero at the start of RUN. Each write beat accepted into scratch folds
+two words, in the order the core issues them. ``addr`` is the beat address as
+AXI defines it for the burst, and ``mask`` has each byte set where its strobe
+bit is set::
+
+   a = {8'h0, addr[39:0], 8'h0, strb[7:0]}
+   b = data & mask
+   T = M(M(T, a), b)
+
+Beats accepted up to and including the cycle in which the expected retire
+count is reached are folded.
+
+8.4 Run end
+-----------
+
+The cycle count is 1 in the first cycle of RUN and counts every cycle after
+it. The run ends in the first of these cycles.
+
+.. table:: Run outcomes
+
+   ==========================================================  ==========  ==========================
+   Event                                                       Cause       Signature
+   ==========================================================  ==========  ==========================
+   retire count reaches the expected count, signature equal    PASS        ``R ^ {T[31:0], T[63:32]}``
+   retire count reaches the expected count, signature differs  MISMATCH    ``R ^ {T[31:0], T[63:32]}``
+   cycle count reaches the cycle limit first                   HANG        value at that cycle
+   errant access                                               ERRANT      value at that cycle
+   ==========================================================  ==========  ==========================
+
+A verdict reports the retire count (saturated at 2^20 - 1) and the cycle count
+(saturated at 2^22 - 1) at its end.
+
+8.5 Classification
+------------------
+
+Each core has a suspect register (valid, snippet) and a quarantine bit, both in
+the core domain. A verdict is classified as listed below.
+
+.. table:: Verdict classes
+
+   =======================================  =========================  =============================
+   Verdict                                  Class                      Effect
+   =======================================  =========================  =============================
+   pass, suspect of this snippet            TRANSIENT                  suspect cleared
+   pass, otherwise                          PASS                       none
+   failure, not suspect                     FIRST                      suspect set to this snippet
+   failure, suspect                         PERMANENT                  core quarantined
+   =======================================  =========================  =============================
+
+9 Windows, epochs and the fault manager
+=======================================
+
+9.1 Epochs
+----------
+
+An epoch opens when ``CTRL.EPOCH_OPEN`` is written with TEST_EN set and no
+epoch open, or by itself while TEST_EN and EPOCH_AUTO are set and no epoch is
+open. Opening increments the 4-bit epoch tag and EPOCH_COUNT, clears the
+current pass bitmap and broadcasts the open command. The first image of the
+epoch is rotated in as soon as it is ready everywhere, without waiting for a
+window to expire. Runs start only on an image whose tag equals the open
+epoch's tag.
+
+An epoch closes on the first of these events:
+
+* complete: a full pass of the rotation table, with the retry queue empty,
+  finds no enabled good snippet with a non-empty need mask,
+* deadline: EPOCH_DEADLINE is not zero and that many cycles have passed since
+  the open,
+* software: ``CTRL.EPOCH_CLOSE`` is written, or TEST_EN is cleared.
+
+Closing broadcasts the close command, so no new run starts, waits until no
+core is bound and every verdict has reached the fault manager, and then swaps
+the pass bitmaps. EPOCH_DONE or EPOCH_MISSED is set for the first two cases.
+
+9.2 Windows
+-----------
+
+The sequencer picks the next image, which is the head of the retry queue if
+there is one and otherwise the next rotation table entry. The snippet must be
+enabled, its status NEW or GOOD, and its need mask not empty. The need mask is
+the set of cores below NUM_CORES that have not passed the snippet in this
+epoch and are not quarantined. A retry that fails this check is dropped and
+logged (RETRY_DROP).
+
+An image is streamed only when every cluster reports its standby buffer free.
+After a rotate command, free reports are ignored until that command has come
+back to the ring head and the reports of all clusters have been refreshed. A
+rotation happens when the window timer has expired and the next image has
+ended good at every cluster. The window timer is loaded with WINDOW_LEN at
+each rotation.
+
+A core runs the active image when the epoch is open, the image's tag is the
+open epoch's, its need bit is set, it has not given a verdict in this window
+and it is not quarantined. Each core gives at most one verdict per window. An
+aborted run gives none.
+
+9.3 Fault manager
+-----------------
+
+Every verdict of the open epoch is handled as listed below. Verdicts of
+another epoch are dropped.
+
+.. table:: Verdict handling
+
+   ==========  ================================================================
+   Class       Action
+   ==========  ================================================================
+   PASS        set the core's bit of the snippet in the current bitmap
+   TRANSIENT   set the bit, write a log entry
+   FIRST       queue the snippet for retry unless already queued, write a log entry
+   PERMANENT   write a log entry, set IRQ QUARANTINE
+   ==========  ================================================================
+
+A bit is set only if it is clear, so each core, snippet and epoch verdict is
+recorded exactly once. The syndrome log holds 16 entries. An entry written to
+a full log is lost and counted in LOG_STATUS.
+
+10 Distribution ring
+====================
+
+The ring carries a flit of a 4-bit kind and 64 bits of data each cycle, from
+the head through cluster 0 to cluster NUM_CLUSTERS - 1 and back. Each stop is
+one register stage. The kinds are listed below.
+
+.. table:: Flit kinds
+
+   ====  ===========  ========================================================
+   Kind  Name         Data
+   ====  ===========  ========================================================
+   0     IDLE         none
+   1     IMG_START    [7:0] snippet, [11:8] epoch tag, [28:16] image length
+   2     IMG_NEED     need mask, bit per core
+   3     IMG_DATA     one image word, in address order
+   4     IMG_END      [0] image good
+   5     CMD          [3:0] opcode, [9:4] core, [15:12] epoch tag
+   6     SLOT0        free verdict slot, first flit
+   7     SLOT1        free verdict slot, second flit
+   8     VSIG         verdict signature
+   9     VMETA        verdict metadata, fields as LOG_META with retired [41:22]
+                      and cycles [63:42]
+   ====  ===========  ========================================================
+
+The commands are ROTATE (1), EPOCH_OPEN (2), EPOCH_CLOSE (3), QUAR_SET (4),
+QUAR_CLR (5) and SUSPECT_CLR (6). A cluster replaces a SLOT0 and SLOT1 pair
+with a VSIG and VMETA pair of one pending verdict. The head issues a slot pair
+only while its verdict intake has a free entry reserved for it, so no verdict
+is ever lost. A 4 KiB image takes 515 flits and reaches every cluster about
+530 cycles after its first flit.
+
+11 Requests that meet
+=====================
+
+The outcome of requests that meet on one resource is listed below.
+
+.. table:: Collisions
+
+   ==============================================  ===================================================
+   Case                                            Outcome
+   ==============================================  ===================================================
+   job request in the grant cycle                  abort in the grant cycle (section 6.4)
+   job request in the last cycle of RUN            abort, no verdict
+   APB and sequencer on the descriptor RAM         sequencer first, APB waits
+   APB write to a descriptor during its fetch      fetch uses the old value, last status write wins
+   software and verdict quarantine of one core     both set the bit, one QUARANTINE interrupt
+   QUAR_CLR while the core is claimed              takes effect at its release
+   verdict and APB read of one pass bitmap row     order free, the read returns either value
+   two verdicts for one bitmap row                 applied in arrival order, both recorded
+   ==============================================  ===================================================
+
+12 Test-access wrapper
+======================
+
+The IEEE 1500-style wrapper is not built yet. ``wso_o`` is low and the other
+wrapper inputs are unused.
