@@ -1,0 +1,25 @@
+rtl/pkg/cist_pkg.sv
+rtl/if/cist_ctl_if.sv
+rtl/if/cist_desc_if.sv
+rtl/if/cist_fetch_if.sv
+rtl/if/cist_ringctl_if.sv
+rtl/if/cist_fm_if.sv
+rtl/if/cist_clstat_if.sv
+rtl/if/cist_verdict_if.sv
+rtl/if/cist_log_if.sv
+rtl/common/cist_fifo.sv
+rtl/common/cist_ram_1rw.sv
+rtl/common/cist_rr_arb.sv
+dv/macros/cist_sram_1rw_model.sv
+dv/macros/fakeram_256x64.sv
+rtl/global/cist_fault_mgr_map.sv
+rtl/global/cist_fault_mgr.sv
+rtl/global/cist_sequencer.sv
+dv/chk/cist_common_chk.sv
+dv/chk/cist_fault_mgr_chk.sv
+dv/chk/cist_sequencer_chk.sv
+dv/unit/seq_fm/seq_fm_tb_pkg.sv
+dv/unit/seq_fm/seq_fm_regs.sv
+dv/unit/seq_fm/seq_fm_fetch.sv
+dv/unit/seq_fm/seq_fm_ring.sv
+dv/unit/seq_fm/tb_seq_fm.sv

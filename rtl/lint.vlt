@@ -1,0 +1,13 @@
+// ============================================================================
+// lint.vlt : Verilator lint waivers with their reasons
+// ============================================================================
+
+`verilator_config
+
+// The package holds the whole format and register set, and every build uses
+// only part of it.
+lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/cist_pkg.sv"
+
+// Interface members named after their link (verdict, log) hide the port of the
+// same name in the top, which connects interfaces by name.
+lint_off -rule VARHIDDEN -file "*/rtl/top/cist_top.sv"
