@@ -3,9 +3,9 @@
 // ============================================================================
 
 module cist_fifo #(
-    parameter int WIDTH   = 8,
-    parameter int DEPTH   = 4,
-    parameter int COUNT_W = $clog2(DEPTH + 1)
+    parameter  int WIDTH   = 8,
+    parameter  int DEPTH   = 4,
+    localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,

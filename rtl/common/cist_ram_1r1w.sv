@@ -3,9 +3,9 @@
 // ============================================================================
 
 module cist_ram_1r1w #(
-    parameter int WORDS  = 64,
-    parameter int WIDTH  = 128,
-    parameter int ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1
+    parameter  int WORDS  = 64,
+    parameter  int WIDTH  = 128,
+    localparam int ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1
 ) (
     input  logic              clk_i,
     input  logic              we_i,

@@ -3,9 +3,9 @@
 // ============================================================================
 
 module cist_ram_1rw #(
-    parameter int WORDS  = 64,
-    parameter int WIDTH  = 32,
-    parameter int ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1
+    parameter  int WORDS  = 64,
+    parameter  int WIDTH  = 32,
+    localparam int ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1
 ) (
     input  logic              clk_i,
     input  logic              req_i,

@@ -3,8 +3,8 @@
 // ============================================================================
 
 module cist_rr_arb #(
-    parameter int N     = 4,
-    parameter int IDX_W = (N > 1) ? $clog2(N) : 1
+    parameter  int N     = 4,
+    localparam int IDX_W = (N > 1) ? $clog2(N) : 1
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
