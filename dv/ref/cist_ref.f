@@ -1,0 +1,1 @@
+dv/ref/cist_ref_pkg.sv
