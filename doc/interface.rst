@@ -342,32 +342,39 @@ The run of core ``c`` goes through the states below.
 
 .. table:: Claim states
 
-   ===============  ==============================================================================
-   State            Behaviour
-   ===============  ==============================================================================
-   IDLE             pass-through, request low
-   REQUEST          pass-through, request high, waiting for grant
-   DRAIN            grant high, traffic already presented and accepted completes, new requests held
-   INIT             core reset asserted, ports steered locally, scratch initialised
-   RUN              core reset released, core starts at ``core_boot_addr_o``
-   END              core reset asserted, local reads flushed, verdict handed to the cluster
-   RELEASE          request low, core in reset, ports gated, waiting for grant low
-   ===============  ==============================================================================
+   ===============  =======  ==========  =====================================================
+   State            Request  Core reset  Ports
+   ===============  =======  ==========  =====================================================
+   IDLE             low      released    pass-through
+   REQUEST          high     released    pass-through, waiting for grant
+   DRAIN            high     released    drain traffic forwarded, other requests held
+   INIT             high     asserted    local, scratch initialised
+   RUN              high     released    local, core starts at ``core_boot_addr_o``
+   END              high     asserted    local, reads flushed, verdict handed to the cluster
+   ABORT            high     asserted    local, reads flushed, reset pulse running
+   RELEASE          low      asserted    gated, waiting for grant low
+   HOLD             low      released    drain traffic forwarded, other requests held
+   FENCE            low      asserted    gated, core quarantined
+   ===============  =======  ==========  =====================================================
 
 In the first cycle in which grant is sampled high the run is bound to the
 cluster's active buffer. If the cluster no longer wants the core to run that
 buffer (the snippet is no longer needed, the window has rotated or the epoch
-has closed), request falls in the next cycle and the core is not touched.
+has closed), the claim goes to HOLD and the core is not touched. Request is
+never withdrawn before grant, even when the reason for it has gone.
 
-In DRAIN, an AR or AW whose VALID was already high in the grant cycle is
-forwarded to the network until it is accepted, because AXI forbids withdrawing
-it. W beats of write bursts whose AW was accepted by the network, or is being
-forwarded, are forwarded too. Responses flow back to the core. Every other
-request is held (VALID not forwarded, READY low). When the outstanding
-counters of both ports are zero the core reset is asserted and INIT starts. A
-drain that has not finished after ``DRAIN_LIMIT`` cycles ends in RELEASE
-without a run. Its outstanding traffic keeps its normal path until grant
-falls.
+Drain traffic is recorded per channel in the grant cycle. It is an AR, AW or
+W whose VALID is high in that cycle without a handshake, because AXI forbids
+withdrawing it. An AW whose W beats the network has already accepted is drain
+traffic too, and so are the W beats owed to an accepted or forwarded AW. In
+DRAIN and HOLD drain traffic is forwarded to the network until it is accepted,
+responses flow back to the core, and every other request is held (VALID not
+forwarded, READY low). The outstanding counters count in every state. A read
+counts from its AR handshake to its last R beat, a write from the first of its
+AW or W handshakes to its B. When the counters are zero and no drain traffic
+is left, the core reset is asserted and INIT starts. A drain that has not
+finished after ``DRAIN_LIMIT`` cycles ends as an abort in DRAIN does (section
+6.4), without a run.
 
 In INIT the scratch RAM is filled, the template first and zeros after it, and
 the compactor is cleared. INIT lasts at least 130 cycles. In RUN the core
@@ -381,8 +388,10 @@ classified by the cluster. If the verdict quarantines the core,
 ``disp_eligible_o[c]`` falls before request falls. Request then falls.
 
 In RELEASE the core stays in reset with its ports gated until grant is sampled
-low. In the cycle after that the ports return to pass-through, the core reset
-is released and ``core_test_boot_o`` falls, unless the core is quarantined.
+low. On that clock edge the claim returns to IDLE, so the ports are in
+pass-through and the core reset is released in the next cycle, and
+``core_test_boot_o`` falls. A quarantined core goes to FENCE instead. In HOLD
+the core is not in reset, and it returns to IDLE in the same way.
 
 6.3 Local traffic and the network
 ---------------------------------
@@ -400,13 +409,20 @@ grant cycle to END. An abort is the first cycle in which
 ``disp_job_req_i[c]`` and ``disp_claim_gnt_i[c]`` are both sampled high while
 the request is high.
 
-* Abort in the grant cycle or in DRAIN: request falls in the next cycle. The
-  core is not reset. Forwarded drain traffic completes on its normal path, and
-  every other request is held until grant is sampled low.
-* Abort in INIT, RUN or END: the core reset is asserted for ``RST_PULSE``
-  cycles counted from the abort, local read responses are flushed within the
-  pulse, and request falls when the pulse ends. No verdict is produced, and
-  the core may be claimed again in the same window.
+* Abort in the grant cycle or in DRAIN: the claim goes to HOLD and request
+  falls in the next cycle. The core is not reset. Drain traffic completes on
+  its normal path, and every other request is held until grant is sampled
+  low. An abort in the grant cycle gives no bind.
+* Abort in INIT or RUN, including the last cycle of RUN: the claim goes to
+  ABORT. The core reset is asserted for ``RST_PULSE`` cycles counted from the
+  abort, local read responses are flushed within the pulse, and request falls
+  when the pulse ends. No verdict is produced, and the core may be claimed
+  again in the same window.
+* Abort in END: the verdict already handed over stands, and the claim goes to
+  ABORT as above.
+
+A job request before the grant is not an abort. The dispatcher does not grant
+while a job is queued, so request stays high.
 
 From the abort cycle to the first cycle in which ``disp_claim_req_o[c]`` is
 low, at most 48 cycles pass, whatever the state and the traffic. The
@@ -417,10 +433,12 @@ reset aborts every claimed core in the same way, counted from its first cycle.
 --------------
 
 A quarantined core has ``disp_eligible_o[c]`` low. A core quarantined by a
-verdict stays in reset with its ports gated after grant falls. A core
+verdict stays in reset with its ports gated (FENCE) after grant falls. A core
 quarantined by ``QUAR_SET`` while it is not claimed raises a claim request at
-once, is drained when granted, is then held in reset with its ports gated,
-and its request falls. A core quarantined by ``QUAR_SET`` while claimed
+once (a fence claim), is drained when granted, is then held in reset with its
+ports gated, and its request falls. A fence claim can be aborted like any
+claim and is then raised again. A job dispatched in the cycle in which
+``disp_eligible_o[c]`` falls runs, and the core is fenced after it. A core quarantined by ``QUAR_SET`` while claimed
 finishes or aborts its run as usual and is fenced at its release.
 ``QUAR_CLR`` clears quarantine and suspect state. The core then leaves reset
 in pass-through, once its grant is low, and ``disp_eligible_o[c]`` rises.
@@ -486,10 +504,13 @@ and ``x`` a 64-bit input word::
 -------------------
 
 ``R`` is zero at the start of RUN. Each counted retired instruction folds two
-words, in program order, lane 0 before lane 1::
+words, in program order, lane 0 before lane 1. A write-back counts only when
+``wen`` is set and ``rd`` is not zero, so a write to x0 and the ``rd`` field of
+an instruction that writes nothing do not change the signature::
 
-   a = pc ^ {wen, rd[4:0], 58'b0}
-   b = wen ? data : 64'h0
+   w = wen & (rd != 0)
+   a = pc ^ {w, (w ? rd[4:0] : 5'd0), 58'b0}
+   b = w ? data : 64'h0
    R = M(M(R, a), b)
 
 Retires are counted while the core is in RUN. A lane 1 retire is taken only
@@ -536,18 +557,21 @@ A verdict reports the retire count (saturated at 2^20 - 1) and the cycle count
 ------------------
 
 Each core has a suspect register (valid, snippet) and a quarantine bit, both in
-the core domain. A verdict is classified as listed below.
+the core domain. A verdict is classified as listed below. Failure while
+suspect means suspect of any snippet.
 
 .. table:: Verdict classes
 
    =======================================  =========================  =============================
-   Verdict                                  Class                      Effect
+   Verdict                                  Class (code)               Effect
    =======================================  =========================  =============================
-   pass, suspect of this snippet            TRANSIENT                  suspect cleared
-   pass, otherwise                          PASS                       none
-   failure, not suspect                     FIRST                      suspect set to this snippet
-   failure, suspect                         PERMANENT                  core quarantined
+   pass, otherwise                          PASS (0)                   none
+   failure, not suspect                     FIRST (1)                  suspect set to this snippet
+   pass, suspect of this snippet            TRANSIENT (2)              suspect cleared
+   failure, suspect                         PERMANENT (3)              core quarantined, suspect kept
    =======================================  =========================  =============================
+
+The cause codes are PASS (0), MISMATCH (1), HANG (2) and ERRANT (3).
 
 9 Windows, epochs and the fault manager
 =======================================
@@ -615,8 +639,16 @@ another epoch are dropped.
    ==========  ================================================================
 
 A bit is set only if it is clear, so each core, snippet and epoch verdict is
-recorded exactly once. The syndrome log holds 16 entries. An entry written to
-a full log is lost and counted in LOG_STATUS.
+recorded exactly once. The retry queue holds 16 snippets. A first failure
+that finds its snippet already queued, or the queue full, is not queued
+again. A dropped retry sets RETRY_DROP and writes no log entry. The syndrome
+log holds 16 entries. An entry written to a full log is lost and counted in
+LOG_STATUS, which saturates at 0xFFFF.
+
+The epoch tag is zero after reset, so the first epoch has tag 1. The close
+swaps the maps, so from then on the previous map (PASS_SEL[8] set) holds the
+closed epoch. The current map holds an older epoch until the next open clears
+it.
 
 10 Distribution ring
 ====================

@@ -30,3 +30,47 @@ unit-cluster:
 
 unit-cluster-vl:
 	@$(CHECK) $@ bash -c 'mkdir -p build/vl/cluster && $(VL_UNIT) -f dv/unit/cluster/cist_cluster_tb.f --top-module cist_cluster_tb -Mdir build/vl/cluster -o tb -j 4 && build/vl/cluster/tb +verilator+seed+1 +verilator+error+limit+1000'
+
+# ----------------------------------------------------------------------------
+# Core slice
+# ----------------------------------------------------------------------------
+
+UNIT_TESTS += unit-core-slice unit-core-slice-vl
+
+unit-core-slice:
+	@$(CHECK) $@ bash -c 'for s in 1 2 3; do $(SIM_RUN) -f dv/unit/core_slice/cist_core_slice_tb.f $(SIM_TOP) cist_core_slice_tb $(SIM_SEED) $$s || exit 1; done'
+
+unit-core-slice-vl:
+	@$(CHECK) $@ bash -c 'mkdir -p build/vl/core_slice && $(VL_UNIT) -f dv/unit/core_slice/cist_core_slice_tb.f --top-module cist_core_slice_tb -Mdir build/vl/core_slice -o tb -j 4 && for s in 1 2 3; do build/vl/core_slice/tb +verilator+seed+$$s || exit 1; done'
+
+# ----------------------------------------------------------------------------
+# Register file and C header
+# ----------------------------------------------------------------------------
+
+UNIT_TESTS += unit-regfile unit-regfile-vl
+
+REGFILE_F = -f dv/unit/regfile/cist_regfile_tb.f dv/unit/regfile/cist_regs_dpi.c
+
+unit-regfile:
+	@$(CHECK) $@ bash -c '$(SIM_RUN) $(REGFILE_F) -Isw/include $(SIM_TOP) cist_regfile_tb $(SIM_SEED) 1 +seed=1 && $(SIM_RUN) $(REGFILE_F) -Isw/include $(SIM_TOP) cist_regfile_tb $(SIM_SEED) 2 +seed=2 $(SIM_PARAM) NUM_CLUSTERS=3 $(SIM_PARAM) WRAPPER_EN=0'
+
+unit-regfile-vl:
+	@$(CHECK) $@ bash -c 'mkdir -p build/vl/regfile && $(VL_UNIT) --top-module cist_regfile_tb $(REGFILE_F) -CFLAGS -I$(CURDIR)/sw/include -Mdir build/vl/regfile -o tb -j 4 && build/vl/regfile/tb +seed=1'
+
+# ----------------------------------------------------------------------------
+# Library fetch and ring head
+# ----------------------------------------------------------------------------
+
+UNIT_TESTS += unit-lib-fetch unit-lib-fetch-vl unit-ring-head unit-ring-head-vl
+
+unit-lib-fetch:
+	@$(CHECK) $@ bash -c 'for s in 1 2 3; do $(SIM_RUN) -f dv/unit/lib_fetch/cist_lib_fetch_tb.f $(SIM_TOP) cist_lib_fetch_tb $(SIM_SEED) $$s || exit 1; done'
+
+unit-lib-fetch-vl:
+	@$(CHECK) $@ bash -c 'mkdir -p build/vl/lib_fetch && $(VL_UNIT) -f dv/unit/lib_fetch/cist_lib_fetch_tb.f --top-module cist_lib_fetch_tb -Mdir build/vl/lib_fetch -o tb -j 4 && build/vl/lib_fetch/tb +verilator+seed+1'
+
+unit-ring-head:
+	@$(CHECK) $@ bash -c 'for s in 1 2 3; do $(SIM_RUN) -f dv/unit/lib_fetch/cist_lib_fetch_tb.f $(SIM_TOP) cist_ring_head_tb $(SIM_SEED) $$s || exit 1; done'
+
+unit-ring-head-vl:
+	@$(CHECK) $@ bash -c 'mkdir -p build/vl/ring_head && $(VL_UNIT) -f dv/unit/lib_fetch/cist_lib_fetch_tb.f --top-module cist_ring_head_tb -Mdir build/vl/ring_head -o tb -j 4 && build/vl/ring_head/tb +verilator+seed+1'
