@@ -1,0 +1,82 @@
+# ============================================================================
+# Makefile : lint, tests, structural check, models and synthesis
+# ============================================================================
+
+SHELL := /bin/bash
+.DEFAULT_GOAL := help
+
+include tools/tools.mk
+
+CHECK     := scripts/check.sh
+RTL_F     := rtl/cist_top.f
+CHK_F     := dv/chk/cist_chk.f
+MACRO_F   := dv/macros/macros.f
+VLT_FLAGS := -Wall --timing --assert -Wno-fatal
+VL_LINT   := verilator --lint-only -Wall rtl/lint.vlt
+MACRO_MODELS := $(shell cat $(MACRO_F))
+
+# ============================================================================
+# Help
+# ============================================================================
+
+help:
+	@echo "make lint      Verilator -Wall and slang on each shipped build"
+	@echo "make test      unit and top-level tests"
+	@echo "make elab      structural check of the whole design"
+	@echo "make model     Murphi models of the claim protocol and buffer handoff"
+	@echo "make ci        lint, test, elab and the mutants of tested units, with a summary"
+
+# ============================================================================
+# Lint
+# ============================================================================
+
+LINT_BUILDS := wrap1 wrap0
+
+lint: $(addprefix lint-vl-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
+
+lint-vl-wrap1:
+	@$(CHECK) $@ $(VL_LINT) -f $(RTL_F) -f $(MACRO_F) --top-module cist_top -GWRAPPER_EN=1
+
+lint-vl-wrap0:
+	@$(CHECK) $@ $(VL_LINT) -f $(RTL_F) -f $(MACRO_F) --top-module cist_top -GWRAPPER_EN=0
+
+lint-slang-wrap1:
+	@$(CHECK) $@ slang -f $(RTL_F) -f $(MACRO_F) --top cist_top -G WRAPPER_EN=1
+
+lint-slang-wrap0:
+	@$(CHECK) $@ slang -f $(RTL_F) -f $(MACRO_F) --top cist_top -G WRAPPER_EN=0
+
+# ============================================================================
+# Structural check
+# ============================================================================
+
+elab:
+	@$(CHECK) elab-wrap1 $(ELAB_CHECK) --top cist_top -f $(RTL_F)
+
+# ============================================================================
+# Tests
+# ============================================================================
+
+UNIT_TESTS :=
+TOP_TESTS  :=
+
+-include dv/unit/unit.mk
+-include dv/ref/ref.mk
+-include dv/tb/tb.mk
+-include model/model.mk
+
+test: $(UNIT_TESTS) $(TOP_TESTS)
+
+# ============================================================================
+# CI
+# ============================================================================
+
+ci:
+	@rm -rf build/results
+	-@$(MAKE) --no-print-directory -k lint test elab mutants
+	@scripts/summary.sh
+
+clean:
+	rm -rf build
+
+.PHONY: help lint elab test ci clean $(addprefix lint-vl-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
