@@ -1,0 +1,15 @@
+# ============================================================================
+# tools.mk : commands of the house simulator and synthesis tools
+# ============================================================================
+
+# Simulation: compile and run in one call, exits nonzero on $error or a failed assertion
+SIM_RUN       = poppy sim --timescale 1ns/1ps
+SIM_SEED      = --seed
+SIM_PARAM     = -G
+SIM_TOP       = --top
+
+# Structural check: no unintended latch, loop, undriven or multiply driven net
+ELAB_CHECK    = gatesyn lint --rules chip --no-latches $(foreach m,$(MACRO_MODELS),--ours $(m))
+
+# Full synthesis (script in tools/)
+SYNTH_RUN     = gatesyn tools/synth.tcl
