@@ -186,7 +186,7 @@ The register map is listed below. Access types are RW (read and write), RO
                                                            [3] EPOCH_CLOSE (W1P)
    0x000C      STATUS                RO      0             [0] epoch open, [1] sequencer busy, [7:4] epoch tag,
                                                            [15:8] snippet of the active window, [16] window valid
-   0x0010      WINDOW_LEN            RW      20000         [31:0] window length in cycles, at least 1
+   0x0010      WINDOW_LEN            RW      8000          [31:0] window length in cycles, at least 1
    0x0014      EPOCH_DEADLINE        RW      0             [31:0] epoch deadline in cycles, 0 disables
    0x0018      TEST_BASE_LO          RW      0             [31:12] test window base, bits [11:0] read as zero
    0x001C      TEST_BASE_HI          RW      0             [7:0] test window base bits [39:32]

@@ -284,7 +284,7 @@ package cist_pkg;
   localparam int IRQ_W            = 7;
 
   // Reset values
-  localparam logic [31:0]        WINDOW_LEN_RESET  = 32'd20000;
+  localparam logic [31:0]        WINDOW_LEN_RESET  = 32'd8000;
   localparam logic [PULSE_W-1:0] RST_PULSE_RESET   = 6'd16;
   localparam logic [DRAIN_W-1:0] DRAIN_LIMIT_RESET = 16'd1024;
   localparam logic [ADDR_W-1:0]  SCR_BASE_RESET    = 40'h00_0000_1000;

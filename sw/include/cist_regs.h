@@ -67,7 +67,7 @@
  * ============================================================================
  */
 
-#define CIST_WINDOW_LEN_RESET       20000u
+#define CIST_WINDOW_LEN_RESET       8000u
 #define CIST_SCR_BASE_LO_RESET      0x00001000u
 #define CIST_RST_PULSE_RESET        16u
 #define CIST_DRAIN_LIMIT_RESET      1024u

@@ -461,7 +461,7 @@ module cist_regfile_tb
   function automatic void model_reset();
     m_test_en      = 1'b0;
     m_epoch_auto   = 1'b0;
-    m_window_len   = 32'd20000;
+    m_window_len   = 32'd8000;
     m_deadline     = 32'd0;
     m_test_base_lo = 32'd0;
     m_test_base_hi = 8'd0;
@@ -891,7 +891,7 @@ module cist_regfile_tb
 
     spec_reset[R_ID]          = 32'h4349_5354;
     spec_reset[R_CTRL]        = 32'd0;
-    spec_reset[R_WINDOW_LEN]  = 32'd20000;
+    spec_reset[R_WINDOW_LEN]  = 32'd8000;
     spec_reset[R_SCR_BASE_LO] = 32'h0000_1000;
     spec_reset[R_RST_PULSE]   = 32'd16;
     spec_reset[R_DRAIN_LIMIT] = 32'd1024;
@@ -1554,7 +1554,7 @@ module cist_regfile_tb
         rst_n <= 1'b1;
       end
     join
-    check(rdata == 32'd20000 && waits >= 5, "read across reset");
+    check(rdata == 32'd8000 && waits >= 5, "read across reset");
 
     done = 1'b0;
     fork

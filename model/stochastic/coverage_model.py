@@ -1,0 +1,323 @@
+#!/usr/bin/env python3
+# ============================================================================
+# coverage_model.py : core-snippet pair coverage against window length
+# ============================================================================
+
+import argparse
+import bisect
+import math
+import sys
+
+import numpy as np
+
+# ============================================================================
+# Defaults
+# ============================================================================
+
+HORIZON        = 3_000_000
+IDLE_MEAN      = 8000.0
+IDLE_FRACTION  = 0.3
+IMAGE_CYCLES   = 530
+OPEN_CYCLES    = 256
+STEP           = 32
+TARGET         = 0.99
+SWEEP          = "2000,4000,6000,8000,10000,12000,15000,20000,30000,40000,50000,60000"
+
+
+# ============================================================================
+# Analytic model
+# ============================================================================
+
+# One core that needs the window's snippet, in steps of STEP cycles. Run stage j
+# means j steps of the run have passed without a job request.
+class WindowChain:
+
+    def __init__(self, durations, idle_mean, busy_mean, length):
+        self.stages   = np.maximum(1, np.rint(durations / STEP).astype(int))
+        self.keep     = math.exp(-STEP / idle_mean)
+        wake          = 1.0 - math.exp(-STEP / busy_mean)
+        count         = len(self.stages)
+        width         = int(self.stages.max())
+        rows          = np.arange(count)
+        valid         = np.arange(width)[None, :] < self.stages[:, None]
+        steps         = int(math.ceil(length / STEP)) + 1
+
+        # Two starts: idle and claimed at the rotation, or busy
+        run    = np.zeros((2, count, width))
+        run[0, :, 0] = 1.0
+        busy   = np.zeros((2, count))
+        busy[1] = 1.0
+        passed = np.zeros((2, count))
+        self.run_history  = np.empty((steps, 2, count, width), dtype=np.float32)
+        self.pass_history = np.empty((steps, 2, count))
+
+        for step in range(steps):
+            self.run_history[step]  = run
+            self.pass_history[step] = passed
+            survive  = run * self.keep
+            aborted  = run.sum(axis=2) - survive.sum(axis=2)
+            passed   = passed + survive[:, rows, self.stages - 1]
+            started  = busy * wake
+            busy     = busy - started + aborted
+            run      = np.zeros_like(run)
+            run[:, :, 1:] = survive[:, :, :-1]
+            run     *= valid
+            run[:, :, 0] += started
+
+    def combine(self, history, open_steps, held, idle):
+        # A core still running the last snippet at the rotation starts this one
+        # when that run ends, or at its next idle gap if a job request aborts it.
+        span    = min(len(held), open_steps)
+        recent  = np.asarray(history[open_steps - span:open_steps + 1][::-1], dtype=float)
+        claimed = recent[:, 0]
+        busy    = recent[:, 1]
+        decay   = self.keep ** np.arange(span + 1)
+        shape   = (-1,) + (1,) * (claimed.ndim - 1)
+        later   = np.cumsum(decay[:-1].reshape(shape) * busy[1:], axis=0)
+        weight  = held[:span].reshape(shape)
+        value   = (idle - held.sum()) * claimed[0] + (1.0 - idle) * busy[0]
+        freed   = decay[1:].reshape(shape) * claimed[1:] + (1.0 - self.keep) * later
+        return value + (weight * freed).sum(axis=0)
+
+    def close(self, snippet, open_steps, extra_steps, held, idle):
+        stages    = self.stages[snippet]
+        running   = self.combine(self.run_history[:, :, snippet, :stages], open_steps, held, idle)
+        passed    = self.combine(self.pass_history[:, :, snippet], open_steps, held, idle)
+        remaining = stages - np.arange(stages)
+        finish    = self.keep ** remaining * (remaining <= extra_steps)
+        return float(passed + (running * finish).sum()), running
+
+    def tail(self, snippet, running, needing):
+        stages = self.stages[snippet]
+        age    = np.arange(stages)
+        alive  = self.keep ** age * np.cumsum(running)[stages - 1 - age]
+        return STEP * float((1.0 - (1.0 - np.clip(alive, 0.0, 1.0)) ** needing).sum())
+
+
+# Windows follow the rotation with their expected lengths. A pair still missing
+# always sees its own snippet's window, so its snippet keeps its own time offset.
+# A core that missed a window is busy at its close, and relaxes towards the idle
+# fraction until the snippet's next window opens.
+def predict(chain, window, horizon, args):
+    count   = len(chain.stages)
+    missing = np.ones(count)
+    offset  = np.zeros(count)
+    closed  = np.full(count, -math.inf)
+    relax   = 1.0 / args.idle_mean + 1.0 / args.busy_mean
+    time    = args.opening_cycles + args.image_cycles
+    tail    = 0.0
+    held    = np.zeros(1)
+
+    while True:
+        active = False
+        for snippet in range(count):
+            start  = time + offset[snippet]
+            exists = 1.0 - (1.0 - missing[snippet]) ** args.cores
+            if exists < 1e-12 or start >= horizon:
+                continue
+            active        = True
+            length        = max(window, args.image_cycles + tail)
+            open_steps    = int(round(length / STEP))
+            left_steps    = (horizon - start) / STEP
+            if left_steps < open_steps:
+                open_steps = int(left_steps)
+            settled       = 1.0 - math.exp(-(start - closed[snippet]) * relax)
+            idle          = args.idle_fraction * settled
+            scaled        = held * idle / args.idle_fraction
+            gain, running = chain.close(snippet, open_steps, left_steps - open_steps, scaled, idle)
+            needing       = args.cores * missing[snippet] / exists
+            missing[snippet] *= 1.0 - gain
+
+            # Skipped windows take no time and leave the buffers as they were
+            stages = chain.stages[snippet]
+            held   = np.pad(held, (0, max(0, stages - len(held))))[:stages] * (1.0 - exists) \
+                + running[::-1] * exists * needing / args.cores
+            tail   = exists * chain.tail(snippet, running, needing) + (1.0 - exists) * tail
+            time  += exists * length
+            offset[snippet] += (1.0 - exists) * length
+            closed[snippet]  = start + length
+        if not active:
+            break
+
+    return 1.0 - float(missing.mean())
+
+
+def predict_target_time(chain, window, args, limit):
+    low, high = 0, limit
+    if predict(chain, window, high, args) < TARGET:
+        return math.inf
+    while high - low > 1000:
+        middle = (low + high) // 2
+        if predict(chain, window, middle, args) >= TARGET:
+            high = middle
+        else:
+            low = middle
+    return high
+
+
+# ============================================================================
+# Monte Carlo model
+# ============================================================================
+
+# Idle and busy periods per core
+def idle_gaps(rng, cores, idle_mean, busy_mean, idle_fraction, limit):
+    pairs = int(2 * limit / (idle_mean + busy_mean)) + 64
+    idle  = rng.exponential(idle_mean, (cores, pairs))
+    busy  = rng.exponential(busy_mean, (cores, pairs))
+    lead  = np.where(rng.random(cores) < idle_fraction, 0.0, rng.exponential(busy_mean, cores))
+    starts = lead[:, None] + np.cumsum(idle + busy, axis=1) - (idle + busy)
+    ends   = starts + idle
+    if (starts[:, -1] < 1.5 * limit).any():
+        raise RuntimeError("idle gap trace shorter than the simulated time")
+    return starts.tolist(), ends.tolist()
+
+
+# Pass time of every pair in one epoch
+def simulate(durations, window, args, seed, limit):
+    rng          = np.random.default_rng(seed)
+    starts, ends = idle_gaps(rng, args.cores, args.idle_mean, args.busy_mean,
+                             args.idle_fraction, limit)
+    count        = len(durations)
+    passed       = np.full((args.cores, count), math.inf)
+    free         = [0.0] * args.cores
+    aborts       = 0
+    pointer      = 0
+
+    # Next needed snippet in rotation order
+    def pick(stream):
+        nonlocal pointer
+        for offset in range(count):
+            snippet = (pointer + offset) % count
+            needing = np.flatnonzero(passed[:, snippet] > stream)
+            if needing.size:
+                pointer = snippet + 1
+                return snippet, needing
+        return None, None
+
+    stream           = args.opening_cycles
+    snippet, needing = pick(stream)
+    rotation         = stream + args.image_cycles
+    retiring_end     = rotation
+
+    while snippet is not None and rotation < limit:
+
+        # Window timing
+        stream        = max(rotation, retiring_end)
+        next_rotation = max(rotation + window, stream + args.image_cycles)
+        duration      = durations[snippet]
+        bound_end     = rotation
+
+        # Runs of this window
+        for core in needing:
+            core_starts, core_ends = starts[core], ends[core]
+            time = max(rotation, free[core])
+            while True:
+                gap   = bisect.bisect_right(core_ends, time)
+                claim = max(time, core_starts[gap])
+                if claim >= next_rotation:
+                    break
+                if core_ends[gap] - claim >= duration:
+                    done = claim + duration
+                    passed[core, snippet] = min(passed[core, snippet], done)
+                    free[core] = done
+                    bound_end  = max(bound_end, done)
+                    break
+                time       = core_ends[gap]
+                aborts    += 1
+                free[core] = time
+                bound_end  = max(bound_end, time)
+
+        retiring_end     = bound_end
+        rotation         = next_rotation
+        snippet, needing = pick(stream)
+
+    return passed, aborts
+
+
+def summarise(passed, aborts, horizon):
+    cores  = passed.shape[0]
+    times  = np.sort(passed.ravel())
+    index  = int(math.ceil(TARGET * times.size)) - 1
+    finish = min(times[-1], 3 * horizon) if math.isfinite(times[-1]) else 3 * horizon
+    return float((times <= horizon).mean()), float(times[index]), aborts * 1e6 / cores / finish
+
+
+# ============================================================================
+# Reports
+# ============================================================================
+
+def parse_lengths(text):
+    if ":" in text:
+        low, high, count = text.split(":")
+        return np.linspace(float(low), float(high), int(count))
+    return np.array([float(value) for value in text.split(",")])
+
+
+def cycles(value):
+    return "   never" if math.isinf(value) else f"{value / 1e6:8.3f}"
+
+
+def evaluate(chain, durations, window, args):
+    analytic      = predict(chain, window, args.horizon, args)
+    analytic_time = predict_target_time(chain, window, args, 3 * args.horizon)
+    runs = [summarise(*simulate(durations, window, args, args.seed + run, 3 * args.horizon),
+                      args.horizon) for run in range(args.runs)]
+    return (analytic, analytic_time) + tuple(np.array(column) for column in zip(*runs))
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Pair coverage against window length")
+    parser.add_argument("--window", type=float, default=20000)
+    parser.add_argument("--cores", type=int, default=64)
+    parser.add_argument("--lengths", default="2000:6000:16",
+                        help="standalone snippet lengths, a comma list or low:high:count")
+    parser.add_argument("--stretch", type=float, default=1.1)
+    parser.add_argument("--overhead", type=float, default=150)
+    parser.add_argument("--horizon", type=float, default=HORIZON)
+    parser.add_argument("--idle-mean", type=float, default=IDLE_MEAN)
+    parser.add_argument("--idle-fraction", type=float, default=IDLE_FRACTION)
+    parser.add_argument("--image-cycles", type=float, default=IMAGE_CYCLES)
+    parser.add_argument("--opening-cycles", type=float, default=OPEN_CYCLES)
+    parser.add_argument("--runs", type=int, default=20)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--sweep", nargs="?", const=SWEEP, default=None,
+                        help="window lengths to tabulate, a comma list")
+    args = parser.parse_args()
+    args.busy_mean = args.idle_mean * (1.0 - args.idle_fraction) / args.idle_fraction
+
+    lengths   = parse_lengths(args.lengths)
+    durations = args.overhead + lengths * args.stretch
+    windows   = [float(value) for value in args.sweep.split(",")] if args.sweep else [args.window]
+    longest   = max(max(windows), args.image_cycles + durations.max()) + STEP
+    chain     = WindowChain(durations, args.idle_mean, args.busy_mean, longest)
+
+    print(f"cores {args.cores}, snippets {len(lengths)}, "
+          f"L {lengths.min():.0f} to {lengths.max():.0f}, s {args.stretch}, "
+          f"O {args.overhead:.0f}, idle mean {args.idle_mean:.0f}, "
+          f"idle fraction {args.idle_fraction}, T {args.horizon:.0f}, "
+          f"{args.runs} runs from seed {args.seed}")
+    print()
+    print(f"  {'window':>6}   {'passed by T':<41}  "
+          f"{'99% passed, Mcycles':<19}   {'aborts per':>12}")
+    print(f"  {'cycles':>6}   {'analytic':>8}  {'simulated':>9}  {'min .. max':<20}  "
+          f"{'analytic':>8}  {'simulated':>9}   {'core, Mcycle':>12}")
+    rows = []
+    for window in windows:
+        result = evaluate(chain, durations, window, args)
+        analytic, analytic_time, fractions, times, aborts = result
+        rows.append((-fractions.mean(), float(np.median(times)), window, analytic))
+        print(f"  {window:6.0f}   {analytic:8.6f}  {fractions.mean():9.6f}  "
+              f"{fractions.min():.6f} .. {fractions.max():.6f}  "
+              f"{cycles(analytic_time)}  {cycles(rows[-1][1]):>9}   {aborts.mean():12.1f}")
+
+    # Equal fractions are common near full coverage, so the faster window wins
+    if len(windows) > 1:
+        fraction, time, window, analytic = min(rows)
+        print()
+        print(f"best window {window:.0f} cycles: fraction at T simulated {-fraction:.6f}, "
+              f"analytic {analytic:.6f}, 99% after {time / 1e6:.3f} Mcycles")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,44 @@
+# ============================================================================
+# stoch.mk : stochastic coverage model of the test windows
+# ============================================================================
+
+SHELL          := /bin/bash
+
+PYTHON         ?= python3
+STOCH_MODEL    := model/stochastic/coverage_model.py
+STOCH_BUILD    := build/stoch
+
+STOCH_WINDOW   ?= 20000
+STOCH_CORES    ?= 64
+STOCH_LENGTHS  ?= 2000:6000:16
+STOCH_STRETCH  ?= 1.1
+STOCH_OVERHEAD ?= 150
+STOCH_HORIZON  ?= 3000000
+STOCH_RUNS     ?= 20
+STOCH_SEED     ?= 1
+STOCH_SWEEP    ?= 2000,4000,6000,8000,10000,12000,15000,20000,30000,40000,50000,60000
+
+STOCH_ARGS      = --cores $(STOCH_CORES) --lengths $(STOCH_LENGTHS) --stretch $(STOCH_STRETCH) \
+                  --overhead $(STOCH_OVERHEAD) --horizon $(STOCH_HORIZON) \
+                  --runs $(STOCH_RUNS) --seed $(STOCH_SEED)
+
+.PHONY: stoch stoch-sweep
+
+# ============================================================================
+# Prediction at one window length
+# ============================================================================
+
+stoch: | $(STOCH_BUILD)
+	@set -o pipefail; $(PYTHON) $(STOCH_MODEL) --window $(STOCH_WINDOW) $(STOCH_ARGS) \
+	  | tee $(STOCH_BUILD)/stoch.txt
+
+# ============================================================================
+# Table against window length
+# ============================================================================
+
+stoch-sweep: | $(STOCH_BUILD)
+	@set -o pipefail; $(PYTHON) $(STOCH_MODEL) --sweep $(STOCH_SWEEP) $(STOCH_ARGS) \
+	  | tee $(STOCH_BUILD)/sweep.txt
+
+$(STOCH_BUILD):
+	@mkdir -p $@
