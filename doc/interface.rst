@@ -183,7 +183,8 @@ The register map is listed below. Access types are RW (read and write), RO
    0x0004      PARAMS                RO      \-            [7:0] NUM_CLUSTERS, [15:8] cores per cluster (4),
                                                            [16] WRAPPER_EN
    0x0008      CTRL                  RW      0             [0] TEST_EN, [1] EPOCH_AUTO, [2] EPOCH_OPEN (W1P),
-                                                           [3] EPOCH_CLOSE (W1P)
+                                                           [3] EPOCH_CLOSE (W1P), [4] IMG_SRC (images from
+                                                           the wrapper, reads 0 without it)
    0x000C      STATUS                RO      0             [0] epoch open, [1] sequencer busy, [7:4] epoch tag,
                                                            [15:8] snippet of the active window, [16] window valid
    0x0010      WINDOW_LEN            RW      8000          [31:0] window length in cycles, at least 1
@@ -315,7 +316,14 @@ fetch is listed below.
    all beats OKAY, CRC differs             CRC_ERR        ends bad, never run
    any beat with RRESP other than OKAY     AXI_ERR        ends bad, never run
    illegal descriptor                      BAD_DESC       ends bad, never run, no AXI traffic
+   wrapper image cut by a reset            AXI_ERR        ends bad, never run
+   wrapper image with a CRC mismatch       CRC_ERR        ends bad, never run
    ======================================  =============  ===================================
+
+With CTRL.IMG_SRC set the library fetch takes the image words from the
+test-access wrapper instead of the AXI port, with the same length and CRC
+checks (section 12.5). The descriptor address is then not used, but it must
+still be legal.
 
 After a read error the remaining beats of issued bursts are accepted and
 dropped and no further burst is issued. An image that ends bad is never
@@ -425,7 +433,10 @@ A job request before the grant is not an abort. The dispatcher does not grant
 while a job is queued, so request stays high.
 
 From the abort cycle to the first cycle in which ``disp_claim_req_o[c]`` is
-low, at most 48 cycles pass, whatever the state and the traffic. The
+low, at most 48 cycles pass, whatever the state and the traffic. The design
+lowers request ``RST_PULSE + 1`` cycles after an abort in INIT, RUN or END
+(33 cycles at the largest pulse) and one cycle after an abort in the grant
+cycle or in DRAIN. The
 dispatcher's own delay in lowering grant is outside this bound. A manager
 reset aborts every claimed core in the same way, counted from its first cycle.
 
@@ -705,5 +716,215 @@ The outcome of requests that meet on one resource is listed below.
 12 Test-access wrapper
 ======================
 
-The IEEE 1500-style wrapper is not built yet. ``wso_o`` is low and the other
-wrapper inputs are unused.
+The wrapper gives production test access to the block without the host. It
+is an IEEE 1500-style serial port on its own clock, ``wrck_i``, with our own
+instruction encodings. A 4-bit WIR selects one of four data registers or the
+1-bit WBY. Register accesses cross to ``clk_i`` by a four-phase request and
+acknowledge and are performed as APB transfers on the register file's second
+port. Image words cross through a 4-entry asynchronous FIFO into the library
+fetch. The wrapper ports are listed in section 2. With ``WRAPPER_EN = 0`` the
+wrapper is absent, ``wso_o`` is tied low and the other wrapper inputs are
+unused.
+
+12.1 Serial protocol
+--------------------
+
+Every wrapper input is sampled on the rising edge of ``wrck_i``. With
+``wr_select_wir_i`` high, capture, shift and update act on the WIR. Otherwise
+they act on the data register selected by the current instruction. At most one
+of ``wr_capture_i``, ``wr_shift_i`` and ``wr_update_i`` may be high in a
+cycle.
+
+* Capture loads the register's capture value into its shift stage.
+* Shift moves the shift stage one bit towards ``wso_o``. Bit 0 leaves first and
+  ``wsi_i`` enters at the top bit, so a register of N bits takes N shift
+  cycles.
+* Update acts on the value shifted in, as listed for each instruction.
+
+``wso_o`` shows bit 0 of the selected shift stage. It changes after the rising
+edge of ``wrck_i`` and is sampled by the tester before the next rising edge,
+normally on the falling edge. All registers share one shift stage, so every
+update must be preceded by a capture and a full shift of the same register.
+
+12.2 Instructions
+-----------------
+
+The instructions are listed below. Every other code selects WBY and acts as
+BYPASS. The WIR captures the current instruction and WBY captures zero.
+
+.. table:: Wrapper instructions
+
+   ====  =========  ===========  ======  ==================================================
+   WIR   Name       Register     Bits    Update
+   ====  =========  ===========  ======  ==================================================
+   0x1   REG_WRITE  REG_ACCESS   52      starts a register write when START is set
+   0x2   REG_READ   REG_ACCESS   52      starts a register read when START is set
+   0x3   IMG_PUSH   IMG_WORD     66      pushes a word or a start of image, as CMD says
+   0x4   STATUS     STATUS       16      clears each sticky bit shifted in as one
+   0xF   BYPASS     WBY          1       none, reset value of the WIR
+   ====  =========  ===========  ======  ==================================================
+
+12.3 Data registers
+-------------------
+
+REG_ACCESS is shifted in and captured with the fields below.
+
+.. table:: REG_ACCESS
+
+   =======  ==============================  ==================================================
+   Bits     Shifted in                      Captured
+   =======  ==============================  ==================================================
+   [31:0]   write data                      read data of the last completed REG_READ
+   [47:32]  APB address                     address of the last accepted access
+   [48]     START                           DONE, the last access has completed
+   [49]     ignored                         ERROR, the last access ended with an error
+   [50]     ignored                         BUSY, an access is waiting or in progress
+   [51]     ignored                         REFUSED, sticky, an access was refused
+   =======  ==============================  ==================================================
+
+IMG_WORD is shifted in and captured with the fields below. Captured bits 65 to 5
+read as zero.
+
+.. table:: IMG_WORD
+
+   =======  ==============================  ==================================================
+   Bits     Shifted in                      Captured
+   =======  ==============================  ==================================================
+   [63:0]   image word                      [0] ACCEPTED, the last push was accepted
+                                            [1] REFUSED, sticky, a push was refused
+                                            [2] FULL, the FIFO is full
+                                            [3] LINK_UP, the crossing is up
+                                            [4] MGR_RESET, sticky, as in STATUS
+   [65:64]  CMD: 0 none, 1 push the word,   zero
+            2 push a start of image,
+            3 none
+   =======  ==============================  ==================================================
+
+STATUS captures the bits below. Bits 0, 1 and 9 are sticky and are cleared by
+an update that shifts in a one at their position. The other bits shifted in are
+ignored and bits 15 to 10 read as zero.
+
+.. table:: STATUS
+
+   =====  ============  ===============================================================
+   Bit    Name          Meaning
+   =====  ============  ===============================================================
+   0      PUSH_REF      sticky, an image push was refused
+   1      ACC_REF       sticky, a register access was refused
+   2      FULL          the FIFO is full, as seen from ``wrck_i``
+   3      DRAINED       no image word is waiting in the crossing, synchronised
+   4      BUSY          a register access is waiting or in progress
+   5      DONE          the last register access has completed
+   6      ERROR         the last register access ended with an error
+   7      MGR_UP        the manager is out of reset, synchronised
+   8      LINK_UP       the crossing is up (section 12.6)
+   9      MGR_RESET     sticky, a manager reset has been seen since the bit was cleared
+   =====  ============  ===============================================================
+
+12.4 Register access
+--------------------
+
+An update of REG_ACCESS with START set starts an access, a write under
+REG_WRITE and a read under REG_READ. The address and write data are held
+stable in the ``wrck_i`` domain until the access ends. DONE and ERROR are
+cleared when the access is accepted, and BUSY is set. If the crossing is down
+the access waits, with BUSY set, until it comes up. The request then crosses to
+``clk_i``, where the wrapper performs one APB4 transfer on the register file's
+second port, with ``pstrb`` all ones and ``pprot`` zero. It waits for
+``pready``, holds ``prdata`` and ``pslverr`` and acknowledges. The wrapper side
+takes the result, sets DONE, sets ERROR from ``pslverr`` and lowers the
+request. BUSY falls once the acknowledge has been seen low.
+
+An update with START set while BUSY is set is refused. It has no effect other
+than setting REFUSED. The tester polls REG_ACCESS with START clear until DONE
+is set and BUSY is clear. Only one wrapper access is in progress at a time.
+
+12.5 Image words
+----------------
+
+An update of IMG_WORD with CMD 1 pushes the shifted-in word and an update with
+CMD 2 pushes a start of image (``sof``). A push is accepted when the crossing
+is up and the FIFO is not full. Otherwise it is refused and sets REFUSED.
+ACCEPTED reports the outcome of the last push, so the capture of the next
+IMG_WORD scan tells whether a push went through. The crossing holds five
+tokens, four in the FIFO and one in the output stage, so with the library fetch
+stalled the sixth push is refused.
+
+Tokens leave on the ``clk_i`` side in the order of their pushes. Each token
+stays valid with its data until the library fetch takes it. A ``sof`` and a
+``cut`` carry no data word and ``data`` is zero with them. A wrapper image is a
+``sof`` followed by exactly the image length in words, and the library fetch
+takes these rules as its own:
+
+* while it waits for a wrapper image it takes and drops every data word and
+  every ``cut`` until a ``sof``,
+* after the ``sof`` it takes exactly the descriptor's length in words,
+* a ``cut`` before the last word ends the image bad.
+
+12.6 Resets and the crossing
+----------------------------
+
+``wrst_ni`` is held low whenever the wrapper is not in use, and ``wrck_i`` may
+then be stopped. While ``wrst_ni`` is low the wrapper ignores its serial inputs
+and ``wso_o`` is low. ``wrst_ni`` may rise only after at least four rising
+edges of ``wrck_i`` with ``wrst_ni`` low, because the wrapper flops are reset
+only by those edges and may hold any value before. The manager side
+synchronises the ``wrst_ni`` pin itself. While it reads low, no APB transfer
+is started and no word is taken from the FIFO.
+
+The two sides share one crossing state. A reset of either side takes the
+crossing down. The side that was reset stays down until the other side has
+seen its reset and confirmed it, so a reset of a single cycle is never missed.
+Both FIFO pointers are cleared while the crossing is down. LINK_UP rises at
+most 8 ``wrck_i`` cycles plus 8 ``clk_i`` cycles after the later of the two
+resets ends. After a wrapper reset it also waits for the end of an APB transfer
+still in progress. Pushes are refused while the crossing is down. A register
+access accepted meanwhile waits and is then performed.
+
+The effects of a reset of one side alone are listed below. A result not yet
+taken is one whose APB transfer has completed but whose acknowledge the wrapper
+side has not yet seen.
+
+.. table:: Reset of one side
+
+   ========================  ===============================================  ==================================================
+   Case                      Wrapper reset (``wrst_ni``)                      Manager reset (``rst_ni``)
+   ========================  ===============================================  ==================================================
+   access waiting            lost with the wrapper state                      waits, then performed once the crossing is up
+   APB transfer in progress  completed on the APB port, result dropped        abandoned, DONE and ERROR set
+   result not yet taken      dropped                                          DONE with the real result, or DONE and ERROR
+                                                                              when the reset is seen first
+   words in the FIFO         dropped                                          dropped
+   token being presented     delivered, not withdrawn                         dropped with the library fetch state
+   image in progress         ``cut`` delivered after the presented token      no ``cut``, the library fetch is reset as well
+   wrapper registers         WIR, sticky bits and results reset               kept, MGR_RESET set
+   ========================  ===============================================  ==================================================
+
+A ``cut`` is delivered after a wrapper reset when a ``sof`` has been presented
+since the last ``cut`` or manager reset. A ``cut`` still waiting for the library
+fetch is dropped by a manager reset. An image that ended complete before a
+wrapper reset is therefore followed by a ``cut`` that the library fetch drops.
+
+The wrapper side sees a manager reset only through its synchronisers. A word
+accepted within 4 ``wrck_i`` cycles after the first ``clk_i`` edge of a manager
+reset is reported as ACCEPTED and is then lost, and MGR_RESET records the
+event. A wrapper image is therefore checked for MGR_RESET and restarted with a
+``sof`` when it is set.
+
+12.7 Requests that meet
+-----------------------
+
+The outcome of wrapper requests that meet is listed below.
+
+.. table:: Wrapper collisions
+
+   =============================================  ==================================================
+   Case                                           Outcome
+   =============================================  ==================================================
+   REG_ACCESS update with START while BUSY        refused, REFUSED set, the first access continues
+   push while the FIFO is full                    refused, REFUSED set
+   push while the crossing is down                refused, REFUSED set
+   access while the crossing is down              waits with BUSY set, then performed
+   wrapper and host APB requests                  arbitrated by the register file (section 4)
+   STATUS clear and a new refusal                 never in one cycle, both are updates
+   =============================================  ==================================================

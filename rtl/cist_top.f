@@ -16,11 +16,15 @@ rtl/if/cist_run_if.sv
 rtl/if/cist_bufrd_if.sv
 rtl/if/cist_retire_if.sv
 -f rtl/common/cist_common.f
+rtl/wrapper/cist_wrapper_tap.sv
+rtl/wrapper/cist_wrapper_cdc.sv
+rtl/wrapper/cist_wrapper.sv
 rtl/global/cist_regfile.sv
 rtl/global/cist_sequencer.sv
 rtl/global/cist_fault_mgr_map.sv
 rtl/global/cist_fault_mgr.sv
 rtl/global/cist_lib_ar.sv
+rtl/global/cist_lib_wimg.sv
 rtl/global/cist_lib_fetch.sv
 rtl/global/cist_ring_head.sv
 rtl/cluster/cist_cluster_pkg.sv

@@ -74,3 +74,17 @@ unit-ring-head:
 
 unit-ring-head-vl:
 	@$(CHECK) $@ bash -c 'mkdir -p build/vl/ring_head && $(VL_UNIT) -f dv/unit/lib_fetch/cist_lib_fetch_tb.f --top-module cist_ring_head_tb -Mdir build/vl/ring_head -o tb -j 4 && build/vl/ring_head/tb +verilator+seed+1'
+
+# ----------------------------------------------------------------------------
+# Test-access wrapper
+# ----------------------------------------------------------------------------
+
+UNIT_TESTS += unit-wrapper unit-wrapper-vl
+
+WRAPPER_TB = -f dv/unit/wrapper/files.f $(SIM_TOP) cist_wrapper_tb
+
+unit-wrapper:
+	@$(CHECK) $@ bash -c 'for s in 1 2; do $(SIM_RUN) $(WRAPPER_TB) $(SIM_SEED) $$s +seed=$$s || exit 1; done && $(SIM_RUN) $(WRAPPER_TB) $(SIM_SEED) 3 +seed=3 +WRCK_PS=1800 && for s in 1 2 3; do $(SIM_RUN) $(WRAPPER_TB) $(SIM_SEED) $$s +seed=$$s +test=powerup $(call SIM_RANDOM_START,$$s,cist_wrapper) || exit 1; done'
+
+unit-wrapper-vl:
+	@$(CHECK) $@ bash -c 'mkdir -p build/vl/wrapper && $(VL_UNIT) --x-initial unique -f dv/unit/wrapper/files.f --top-module cist_wrapper_tb -Mdir build/vl/wrapper -o tb -j 4 && for s in 1 2; do build/vl/wrapper/tb +verilator+quiet +verilator+error+limit+1000 +verilator+seed+$$s +seed=$$s || exit 1; done && build/vl/wrapper/tb +verilator+quiet +verilator+seed+3 +seed=3 +WRCK_PS=1800 && build/vl/wrapper/tb +verilator+quiet +verilator+rand+reset+2 +verilator+seed+1 +seed=1 +test=powerup'

@@ -10,6 +10,7 @@ module cist_lib_fetch
     input logic               rst_ni,
           cist_fetch_if.fetch fetch,
           cist_axi_if.master  axi,
+          cist_wimg_if.dst    wimg,
           cist_img_if.src     img
 );
 
@@ -36,10 +37,11 @@ module cist_lib_fetch
   localparam logic [BURST_W-1:0] BURST_FULL = BURST_W'(LIB_BURST_BEATS);
   localparam logic [BURSTS_W-1:0] BURSTS_LIMIT = BURSTS_W'(LIB_MAX_BURSTS);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ST_IDLE,
     ST_CHECK,
     ST_FETCH,
+    ST_WRAP,
     ST_END
   } state_e;
 
@@ -55,6 +57,13 @@ module cist_lib_fetch
   logic         [  IMG_LEN_W-1:0] length_q;
   logic         [           31:0] crc_expect_q;
   logic                           legal;
+  logic                           from_wrapper_q;
+  logic                           wrap_start;
+  logic                           wrap_valid;
+  logic         [           63:0] wrap_data;
+  logic                           wrap_done;
+  logic                           wrap_good;
+  logic                           wrap_cut;
 
   logic         [     ADDR_W-1:0] burst_addr_q;
   logic         [IMG_BEATS_W-1:0] beats_left_q;
@@ -108,13 +117,15 @@ module cist_lib_fetch
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      base_q       <= '0;
-      length_q     <= '0;
-      crc_expect_q <= '0;
+      base_q         <= '0;
+      length_q       <= '0;
+      crc_expect_q   <= '0;
+      from_wrapper_q <= 1'b0;
     end else if (fetch.start_valid && fetch.start_ready) begin
-      base_q       <= fetch.desc.addr;
-      length_q     <= fetch.desc.length;
-      crc_expect_q <= fetch.desc.crc;
+      base_q         <= fetch.desc.addr;
+      length_q       <= fetch.desc.length;
+      crc_expect_q   <= fetch.desc.crc;
+      from_wrapper_q <= fetch.from_wrapper;
     end
   end
 
@@ -148,7 +159,9 @@ module cist_lib_fetch
           end
         end
         ST_CHECK: begin
-          if (legal) begin
+          if (legal && from_wrapper_q) begin
+            state_q <= ST_WRAP;
+          end else if (legal) begin
             state_q <= ST_FETCH;
           end else begin
             state_q  <= ST_END;
@@ -163,6 +176,19 @@ module cist_lib_fetch
             if (error_q) begin
               status_q <= DESC_AXI_ERR;
             end else if (!crc_match_q) begin
+              status_q <= DESC_CRC_ERR;
+            end else begin
+              status_q <= DESC_GOOD;
+            end
+          end
+        end
+        ST_WRAP: begin
+          if (wrap_done) begin
+            state_q <= ST_END;
+            good_q  <= wrap_good;
+            if (wrap_cut) begin
+              status_q <= DESC_AXI_ERR;
+            end else if (!wrap_good) begin
               status_q <= DESC_CRC_ERR;
             end else begin
               status_q <= DESC_GOOD;
@@ -437,10 +463,36 @@ module cist_lib_fetch
     end
   end
 
-  assign img.valid = word_show || (state_q == ST_END);
+  // ==========================================================================
+  // Wrapper images
+  // ==========================================================================
+
+  assign wrap_start = (state_q == ST_CHECK) && legal && from_wrapper_q;
+
+  cist_lib_wimg u_wimg (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (wrap_start),
+      .words_i     (length_q[IMG_LEN_W-1:3]),
+      .crc_expect_i(crc_expect_q),
+      .wimg        (wimg),
+      .out_valid_o (wrap_valid),
+      .out_data_o  (wrap_data),
+      .out_ready_i (img.ready),
+      .done_o      (wrap_done),
+      .good_o      (wrap_good),
+      .cut_o       (wrap_cut)
+  );
+
+  // ==========================================================================
+  // Output
+  // ==========================================================================
+
+  assign img.valid = word_show || wrap_valid || (state_q == ST_END);
   assign img.last = (state_q == ST_END);
   assign img.good = good_q;
-  assign img.data = out_high_q ? out_entry_q[LIB_DATA_W-1:LIB_DATA_W/2]
+  assign img.data = wrap_valid ? wrap_data
+                  : out_high_q ? out_entry_q[LIB_DATA_W-1:LIB_DATA_W/2]
                                : out_entry_q[LIB_DATA_W/2-1:0];
 
 endmodule

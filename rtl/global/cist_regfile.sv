@@ -297,6 +297,7 @@ module cist_regfile
 
   logic                 test_en_q;
   logic                 epoch_auto_q;
+  logic                 img_src_q;
   logic                 epoch_open_q;
   logic                 epoch_close_q;
   logic [         31:0] window_len_q;
@@ -329,6 +330,7 @@ module cist_regfile
     if (!rst_ni) begin
       test_en_q        <= 1'b0;
       epoch_auto_q     <= 1'b0;
+      img_src_q        <= 1'b0;
       epoch_open_q     <= 1'b0;
       epoch_close_q    <= 1'b0;
       window_len_q     <= WINDOW_LEN_RESET;
@@ -362,6 +364,7 @@ module cist_regfile
           TGT_CTRL: begin
             test_en_q     <= wdata_q[CTRL_TEST_EN];
             epoch_auto_q  <= wdata_q[CTRL_EPOCH_AUTO];
+            img_src_q     <= WRAPPER_EN && wdata_q[CTRL_IMG_SRC];
             epoch_open_q  <= wdata_q[CTRL_EPOCH_OPEN];
             epoch_close_q <= wdata_q[CTRL_EPOCH_CLOSE];
           end
@@ -563,7 +566,7 @@ module cist_regfile
     unique case (target_q)
       TGT_ID: reg_rdata = CIST_ID;
       TGT_PARAMS: reg_rdata = PARAMS_VALUE;
-      TGT_CTRL: reg_rdata = {30'd0, epoch_auto_q, test_en_q};
+      TGT_CTRL: reg_rdata = {27'd0, img_src_q, 2'd0, epoch_auto_q, test_en_q};
       TGT_STATUS:
       reg_rdata = {
         15'd0, ctl.cur_valid, ctl.cur_snippet, ctl.epoch_tag, 2'd0, ctl.busy, ctl.epoch_is_open
@@ -651,6 +654,7 @@ module cist_regfile
 
   assign ctl.test_en            = test_en_q;
   assign ctl.epoch_auto         = epoch_auto_q;
+  assign ctl.img_src            = img_src_q;
   assign ctl.epoch_open         = epoch_open_q;
   assign ctl.epoch_close        = epoch_close_q;
   assign ctl.window_len         = window_len_q;

@@ -415,6 +415,7 @@ module cist_sequencer
 
   assign fetch.start_valid = fetch_valid_q;
   assign fetch.desc        = desc_q;
+  assign fetch.from_wrapper = ctl.img_src;
   assign ring.img_valid    = img_valid_q;
   assign ring.img_start    = img_start;
   assign ring.img_need     = MAX_CORES'(need_q);

@@ -8,6 +8,7 @@ interface cist_ctl_if;
   // Controls
   logic                  test_en;
   logic                  epoch_auto;
+  logic                  img_src;          // images from the wrapper
   logic                  epoch_open;       // pulse
   logic                  epoch_close;      // pulse
   logic [31:0]           window_len;
@@ -33,14 +34,14 @@ interface cist_ctl_if;
   logic [IRQ_W-1:0]      irq_set;          // event pulses
 
   modport regfile (
-    output test_en, epoch_auto, epoch_open, epoch_close, window_len, epoch_deadline, rot_len,
+    output test_en, epoch_auto, img_src, epoch_open, epoch_close, window_len, epoch_deadline, rot_len,
     output quar_set, quar_clr, suspect_clr, cmd_core, rot_entry,
     input  rot_index, epoch_is_open, epoch_tag, epoch_count, cur_snippet, cur_valid, busy,
     input  cmd_busy, irq_set
   );
 
   modport seq (
-    input  test_en, epoch_auto, epoch_open, epoch_close, window_len, epoch_deadline, rot_len,
+    input  test_en, epoch_auto, img_src, epoch_open, epoch_close, window_len, epoch_deadline, rot_len,
     input  quar_set, quar_clr, suspect_clr, cmd_core, rot_entry,
     output rot_index, epoch_is_open, epoch_tag, epoch_count, cur_snippet, cur_valid, busy,
     output cmd_busy, irq_set

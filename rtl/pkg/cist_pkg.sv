@@ -272,6 +272,7 @@ package cist_pkg;
   localparam int CTRL_EPOCH_AUTO  = 1;
   localparam int CTRL_EPOCH_OPEN  = 2;
   localparam int CTRL_EPOCH_CLOSE = 3;
+  localparam int CTRL_IMG_SRC     = 4;
 
   // Interrupt bits
   localparam int IRQ_EPOCH_DONE   = 0;

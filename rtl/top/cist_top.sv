@@ -251,20 +251,42 @@ module cist_top
   // Test-access wrapper
   // ==========================================================================
 
-  // The wrapper is not built yet, so its register port stays idle and WSO low.
-  assign apb_wrap.psel    = 1'b0;
-  assign apb_wrap.penable = 1'b0;
-  assign apb_wrap.pwrite  = 1'b0;
-  assign apb_wrap.paddr   = '0;
-  assign apb_wrap.pwdata  = '0;
-  assign apb_wrap.pstrb   = '0;
-  assign apb_wrap.pprot   = '0;
-  assign wso_o            = 1'b0;
+  cist_wimg_if wimg_link ();
 
-  logic unused_wrapper;
-  assign unused_wrapper = ^{wrck_i, wrst_ni, wsi_i, wr_select_wir_i, wr_capture_i, wr_shift_i,
-                            wr_update_i, apb_wrap.pready, apb_wrap.prdata, apb_wrap.pslverr,
-                            WRAPPER_EN};
+  if (WRAPPER_EN) begin : g_wrapper
+    cist_wrapper u_wrapper (
+        .wrck_i      (wrck_i),
+        .wrst_ni     (wrst_ni),
+        .wsi_i       (wsi_i),
+        .wso_o       (wso_o),
+        .select_wir_i(wr_select_wir_i),
+        .capture_wr_i(wr_capture_i),
+        .shift_wr_i  (wr_shift_i),
+        .update_wr_i (wr_update_i),
+        .clk_i       (clk_i),
+        .rst_ni      (mgr_rst_n),
+        .reg_apb     (apb_wrap),
+        .img         (wimg_link)
+    );
+  end else begin : g_no_wrapper
+    assign apb_wrap.psel    = 1'b0;
+    assign apb_wrap.penable = 1'b0;
+    assign apb_wrap.pwrite  = 1'b0;
+    assign apb_wrap.paddr   = '0;
+    assign apb_wrap.pwdata  = '0;
+    assign apb_wrap.pstrb   = '0;
+    assign apb_wrap.pprot   = '0;
+    assign wimg_link.valid  = 1'b0;
+    assign wimg_link.sof    = 1'b0;
+    assign wimg_link.cut    = 1'b0;
+    assign wimg_link.data   = '0;
+    assign wso_o            = 1'b0;
+
+    logic unused_wrapper;
+    assign unused_wrapper = ^{wrck_i, wrst_ni, wsi_i, wr_select_wir_i, wr_capture_i, wr_shift_i,
+                              wr_update_i, apb_wrap.pready, apb_wrap.prdata, apb_wrap.pslverr,
+                              wimg_link.ready};
+  end
 
   // ==========================================================================
   // Library AXI
@@ -337,6 +359,7 @@ module cist_top
     .rst_ni     (mgr_rst_n),
     .fetch      (fetch_link),
     .axi        (lib_axi),
+    .wimg       (wimg_link),
     .img        (img_link)
   );
 
@@ -558,8 +581,5 @@ module cist_top
   end
 
   assign disp_eligible_o = ~quarantined;
-
-  logic unused_net_i;
-  assign unused_net_i = 1'b0;
 
 endmodule

@@ -2,6 +2,7 @@ rtl/pkg/cist_pkg.sv
 rtl/if/cist_fetch_if.sv
 rtl/if/cist_axi_if.sv
 rtl/if/cist_img_if.sv
+rtl/if/cist_wimg_if.sv
 rtl/if/cist_ringctl_if.sv
 rtl/if/cist_ring_if.sv
 rtl/if/cist_verdict_if.sv
@@ -12,6 +13,7 @@ dv/macros/cist_sram_1r1w_model.sv
 dv/macros/fakeregfile_64x64.sv
 dv/macros/fakeregfile_128x64.sv
 rtl/global/cist_lib_ar.sv
+rtl/global/cist_lib_wimg.sv
 rtl/global/cist_lib_fetch.sv
 rtl/global/cist_ring_head.sv
 dv/chk/cist_lib_fetch_chk.sv

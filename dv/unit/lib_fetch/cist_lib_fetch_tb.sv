@@ -35,6 +35,13 @@ module cist_lib_fetch_tb;
       .ID_W  (LIB_ID_W)
   ) axi ();
   cist_img_if img ();
+  cist_wimg_if wimg ();
+
+  // Wrapper images are exercised at the top level
+  assign wimg.valid = 1'b0;
+  assign wimg.sof   = 1'b0;
+  assign wimg.cut   = 1'b0;
+  assign wimg.data  = '0;
 
   cist_lib_fetch u_dut (
       .clk_i     (clk),
@@ -42,6 +49,7 @@ module cist_lib_fetch_tb;
       .rst_ni    (rst_n),
       .fetch     (fetch),
       .axi       (axi),
+      .wimg      (wimg),
       .img       (img)
   );
 
@@ -438,6 +446,7 @@ module cist_lib_fetch_tb;
     sys_rst_n         = 1'b0;
     mgr_rst_n         = 1'b0;
     fetch.start_valid = 1'b0;
+    fetch.from_wrapper = 1'b0;
     fetch.desc        = '0;
 
     // Reference CRC

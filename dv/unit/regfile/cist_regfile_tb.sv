@@ -439,6 +439,7 @@ module cist_regfile_tb
 
   logic        m_test_en;
   logic        m_epoch_auto;
+  logic        m_img_src;
   logic [31:0] m_window_len;
   logic [31:0] m_deadline;
   logic [31:0] m_test_base_lo;
@@ -461,6 +462,7 @@ module cist_regfile_tb
   function automatic void model_reset();
     m_test_en      = 1'b0;
     m_epoch_auto   = 1'b0;
+    m_img_src      = 1'b0;
     m_window_len   = 32'd8000;
     m_deadline     = 32'd0;
     m_test_base_lo = 32'd0;
@@ -521,7 +523,7 @@ module cist_regfile_tb
     unique case (r)
       R_ID: return 32'h4349_5354;
       R_PARAMS: return {15'd0, WRAPPER_EN, 8'd4, 8'(NUM_CLUSTERS)};
-      R_CTRL: return {30'd0, m_epoch_auto, m_test_en};
+      R_CTRL: return {27'd0, m_img_src, 2'd0, m_epoch_auto, m_test_en};
       R_STATUS:
       return {
         15'd0, ctl.cur_valid, ctl.cur_snippet, ctl.epoch_tag, 2'd0, ctl.busy, ctl.epoch_is_open
@@ -579,6 +581,7 @@ module cist_regfile_tb
       R_CTRL: begin
         m_test_en       = data[0];
         m_epoch_auto    = data[1];
+        m_img_src       = WRAPPER_EN && data[4];
         exp_epoch_open  = data[2];
         exp_epoch_close = data[3];
       end
@@ -674,7 +677,8 @@ module cist_regfile_tb
       irq_clear = '0;
 
       // Mirrors of register fields
-      check(ctl.test_en == m_test_en && ctl.epoch_auto == m_epoch_auto, "CTRL mirror");
+      check(ctl.test_en == m_test_en && ctl.epoch_auto == m_epoch_auto && ctl.img_src == m_img_src,
+            "CTRL mirror");
       check(ctl.window_len == m_window_len, "window_len mirror");
       check(ctl.epoch_deadline == m_deadline, "epoch_deadline mirror");
       check(ctl.rot_len == m_rot_len, "rot_len mirror");
@@ -1004,6 +1008,7 @@ module cist_regfile_tb
     expected["CIST_CTRL_EPOCH_AUTO"]        = field_mask(CTRL_EPOCH_AUTO, 1);
     expected["CIST_CTRL_EPOCH_OPEN"]        = field_mask(CTRL_EPOCH_OPEN, 1);
     expected["CIST_CTRL_EPOCH_CLOSE"]       = field_mask(CTRL_EPOCH_CLOSE, 1);
+    expected["CIST_CTRL_IMG_SRC"]           = field_mask(CTRL_IMG_SRC, 1);
 
     expected["CIST_STATUS_EPOCH_OPEN"]      = field_mask(0, 1);
     expected["CIST_STATUS_BUSY"]            = field_mask(1, 1);
