@@ -13,3 +13,6 @@ ELAB_CHECK    = gatesyn lint --rules chip --no-latches $(foreach m,$(MACRO_MODEL
 
 # Full synthesis (script in tools/)
 SYNTH_RUN     = gatesyn tools/synth.tcl
+
+# Random start state of one module: $(call SIM_RANDOM_START,SEED,MODULE)
+SIM_RANDOM_START = --two-state=random:$(1) --two-state-module $(2)
