@@ -80,3 +80,16 @@ clean:
 	rm -rf build
 
 .PHONY: help lint elab test ci clean $(addprefix lint-vl-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
+
+# ============================================================================
+# Mutants
+# ============================================================================
+
+# Units whose own tests pass, so that their share of the mutants runs in CI
+MUTANT_TESTS := unit-seq-fm unit-cluster unit-core-slice unit-regfile \
+                unit-lib-fetch unit-ring-head
+
+mutants:
+	@MUTANT_TESTS='$(MUTANT_TESTS)' scripts/mutants/run.sh
+
+.PHONY: mutants
