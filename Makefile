@@ -82,6 +82,19 @@ clean:
 .PHONY: help lint elab test ci clean $(addprefix lint-vl-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
 
 # ============================================================================
+# Synthesis
+# ============================================================================
+
+include syn/synth.mk
+
+synth:
+	@test -d "$(SYN_LIB_DIR)" || { echo "synth: no ASAP7 libraries in '$(SYN_LIB_DIR)' (set FLOW_HOME)"; exit 1; }
+	@mkdir -p $(SYN_DIR)
+	@$(SYNTH_RUN) $(SYN_SETTINGS) 2>$(SYN_DIR)/synth.log || { tail -n 20 $(SYN_DIR)/synth.log; exit 1; }
+
+.PHONY: synth
+
+# ============================================================================
 # Mutants
 # ============================================================================
 
