@@ -366,19 +366,23 @@ module cist_core_iso_chk
   // Counters
   // ==========================================================================
 
+  // Stray responses to a core steered locally are dropped at zero, so the
+  // counters are checked against underflow in pass-through only.
   a_rd_i_under :
   assert property (@(posedge clk_i) disable iff (!sys_rst_ni)
-    ni_r_valid && ni_r_ready && ni_r_last && (rd_i_cnt == '0) |-> (ni_ar_valid && ni_ar_ready))
+    pass && ni_r_valid && ni_r_ready && ni_r_last && (rd_i_cnt == '0) |->
+      (ni_ar_valid && ni_ar_ready))
   else $error("I port read counter would underflow");
 
   a_rd_d_under :
   assert property (@(posedge clk_i) disable iff (!sys_rst_ni)
-    nd_r_valid && nd_r_ready && nd_r_last && (rd_d_cnt == '0) |-> (nd_ar_valid && nd_ar_ready))
+    pass && nd_r_valid && nd_r_ready && nd_r_last && (rd_d_cnt == '0) |->
+      (nd_ar_valid && nd_ar_ready))
   else $error("D port read counter would underflow");
 
   a_wr_under :
   assert property (@(posedge clk_i) disable iff (!sys_rst_ni)
-    nd_b_valid && nd_b_ready && (wr_cnt == '0) |-> (nd_aw_valid && nd_aw_ready))
+    pass && nd_b_valid && nd_b_ready && (wr_cnt == '0) |-> (nd_aw_valid && nd_aw_ready))
   else $error("write counter would underflow");
 
   a_no_overflow :

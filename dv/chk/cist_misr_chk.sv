@@ -45,8 +45,10 @@ module cist_misr_chk
   ))
   else $error("outcome changed after the run ended");
 
+  // After a run ends or is aborted the count holds while the header of the
+  // next binding may already be in place, so the bound holds only in a run.
   a_retired_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) retired_o <= expected_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) run_i && !done_o |-> retired_o <= expected_i)
   else $error("more retires counted than expected");
 
   a_pass_count :
