@@ -63,7 +63,11 @@ TOP_TESTS  :=
 -include dv/unit/unit.mk
 -include dv/ref/ref.mk
 -include dv/tb/tb.mk
+-include $(wildcard dv/tests/*.mk)
+-include dv/cov/cov.mk
+-include formal/formal.mk
 -include model/model.mk
+-include model/stochastic/stoch.mk
 
 test: $(UNIT_TESTS) $(TOP_TESTS)
 
