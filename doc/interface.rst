@@ -928,3 +928,32 @@ The outcome of wrapper requests that meet is listed below.
    wrapper and host APB requests                  arbitrated by the register file (section 4)
    STATUS clear and a new refusal                 never in one cycle, both are updates
    =============================================  ==================================================
+
+13 Protocol models
+==================
+
+Two Murphi models check the claim protocol and the buffer handoff at the
+smallest sizes at which requests collide (``make model``). Their results
+are listed below.
+
+.. table:: Protocol models
+
+   ===============  ====================================================  ========  =======
+   Model            Checks                                                States    Time
+   ===============  ====================================================  ========  =======
+   ``cist_claim``   one owner, no leak while granted, no withdrawn        268,974   4 s
+                    VALID, no core reset with traffic owed, abort bound,
+                    no deadlock, every abort ends
+   ``cist_buffer``  no write to a bound buffer, one image per run,        349,006   7 s
+                    counts exact, no deadlock
+   ===============  ====================================================  ========  =======
+
+Each rule of section 6.2 that goes beyond the first plan is switched off in
+turn by a constant of the model, and ``make model`` checks that the model then
+fails. The claim model has single-beat W bursts, one transaction per channel,
+``RST_PULSE`` = 2, ``DRAIN_LIMIT`` = 3 and one INIT cycle, and leaves out error
+responses and a chip reset during operation. The buffer model has two
+clusters of two cores, three data flits an image and no epochs, need masks,
+verdicts or retry queue. It shows that the free reports must be ignored until
+one cycle after the rotate has come back to the head, plus one cycle for each
+register on the report path.

@@ -1,0 +1,103 @@
+# Caloocan-IST
+
+Caloocan-IST is an in-system self-test manager for a 64-core RV64 many-core.
+It screens every worker core for permanent faults in the field by running
+short self-test snippets in the cores' idle gaps, and fences off a core that
+fails twice. The RTL is hand-written SystemVerilog for one 333 MHz clock on
+ASAP7, with the snippet buffers, scratch RAMs and tables in SRAM macros.
+
+The interface specification is [doc/interface.rst](doc/interface.rst). The
+review record of the architecture is [doc/design_review.rst](doc/design_review.rst).
+
+## Block diagram
+
+```
+            APB4            AXI4 read 128b             wrapper serial port
+             |                   |                     (WSI, WSO, WSC)
+   +---------v-------+  +--------v---------+          +-------v--------+
+   | cist_regfile    |  | cist_lib_fetch   |<---------| cist_wrapper   |
+   | descriptors,    |  | CRC-32C, 4 x 16  |  image   | WIR, WBY, WDR, |
+   | rotation, irq   |  | beat bursts      |  words   | CDC            |
+   +---+--------^----+  +--------+---------+          +-------+--------+
+       |        |                | 64b words                  | register port
+   +---v--------+----+  +--------v---------+                  |
+   | cist_sequencer  |->| cist_ring_head   |<-----------------+ (to regfile)
+   | epochs, windows |  | commands, slots  |
+   +-----------------+  +--+------------^--+
+   | cist_fault_mgr  |<----|  verdicts  |
+   | bitmaps, retry, |     |            |
+   | syndrome log    |     v   64b ring |
+   +-----------------+  +-----------+   |     x NUM_CLUSTERS (16)
+                        | cluster   |---+--> next cluster ... back to head
+                        | tester    |  two buffers x two 64x256 banks,
+                        | + stop    |  bank arbiters, scheduling, verdicts
+                        +-----+-----+
+                              | x4
+                        +-----v------------------------------+
+                        | cist_core_slice                    |
+                        |  cist_core_iso   claim, drain,     |
+                        |                  gating, abort     |
+                        |  cist_core_steer local AXI slave,  |
+                        |                  scratch, checks   |
+                        |  cist_misr       retire and store  |
+                        |                  signature         |
+                        +---^-------------------^------------+
+                  core AXI I and D ports    network AXI I and D ports
+                  retire trace, core reset  dispatcher claim handshake
+```
+
+## Features
+
+- 16 cluster testers of four cores each (`NUM_CLUSTERS` 1 to 16), 256-entry
+  snippet library in DRAM, windows rotated from a 256-entry rotation table.
+- Library fetch: AXI4 128-bit read manager, 16-beat INCR bursts, four
+  outstanding, CRC-32C at 128 bits a cycle, bad images never run or blamed.
+- 64-bit broadcast ring with one register stage per cluster, commands, and
+  two-flit verdict slots reserved at the head.
+- Double-buffered 4 KiB snippet buffer per cluster in two banks of
+  64 x 256 SRAM, round-robin bank arbitration, 32-byte line buffer per port.
+- Per-core isolation: pass-through without an added cycle, drain of presented
+  traffic, core reset and test boot, local AXI4 subordinate with 1 KiB
+  scratch, errant stores blocked with DECERR, abort within 48 cycles.
+- 64-bit retire and store MISRs, retire count and cycle watchdog.
+- Suspect and quarantine state per core that survives a manager reset, retry
+  of first failures in a later window, syndrome log over APB.
+- IEEE 1500-style test-access wrapper on its own clock with register access
+  and image loading (`WRAPPER_EN`).
+
+## Running
+
+Everything runs from the repository root.
+
+| Command | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both builds (wrapper on and off) |
+| `make test` | unit tests and one-cluster top-level tests, in both simulators |
+| `make elab` | structural check: no latch, loop, undriven or multiply driven net |
+| `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv` |
+| `make model` | Murphi models of the claim protocol and buffer handoff (outside CI) |
+| `make synth` | full-size synthesis and timing at the ASAP7 slow corner |
+| `make test-full` | top-level tests at 16 clusters |
+| `make images` | snippets, commit logs, golden signatures and images |
+| `bash .ci/run` | what CI runs, ending with `N passed, N failed` |
+
+The house tools and their commands are in [tools/](tools/README.rst).
+
+The snippets are built with `gcc-riscv64-unknown-elf` from Debian. Debian does
+not serve Spike, so the golden flow uses the Spike binary shipped in the PyPI
+package `spike` (0.0.5.dev20), which gives `--log-commits` traces with
+write-back values and memory accesses. It needs Debian's
+`device-tree-compiler`. `.ci/run` installs all three.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Clock, full size, slow corner | 333 MHz (3000 ps) | worst slack +688 ps before layout | `make synth` |
+| Cells, full size | | 962,508 cells, 224,487 flops, 133 macros | `make synth` |
+
+## Known issues
+
+| Item | Reason |
+|---|---|
+| Layout, equivalence of routed netlists and `make pnr` | not run yet |
