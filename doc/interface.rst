@@ -133,8 +133,9 @@ are listed below.
 * APB holds ``apb_pready_o`` low while the manager is in reset. A transfer
   that was in its access phase completes after the reset with the reset
   values.
-* Every claimed core is aborted exactly as by a job request (section 6.4).
-  Its claim request falls within 48 cycles of the first reset cycle. No new
+* Every claimed core is aborted exactly as by a job request (section 6.4),
+  with the reset value of ``RST_PULSE`` (16 cycles). Its claim request falls
+  within 48 cycles of the first reset cycle. No new
   claim request is raised until the manager reset has ended.
 * Quarantine and suspect state survive. ``disp_eligible_o`` does not change.
 * Cores in pass-through are not affected. Their traffic continues.
@@ -382,13 +383,15 @@ counts from its AR handshake to its last R beat, a write from the first of its
 AW or W handshakes to its B. When the counters are zero and no drain traffic
 is left, the core reset is asserted and INIT starts. A drain that has not
 finished after ``DRAIN_LIMIT`` cycles ends as an abort in DRAIN does (section
-6.4), without a run.
+6.4), without a run. Request then falls ``DRAIN_LIMIT + 1`` cycles after the
+grant cycle.
 
 In INIT the scratch RAM is filled, the template first and zeros after it, and
 the compactor is cleared. INIT lasts at least 130 cycles. In RUN the core
 executes the snippet from ``TEST_BASE + entry offset``. ``core_test_boot_o``
-is high and ``core_boot_addr_o`` holds that address from INIT to the end of
-RUN.
+is high and ``core_boot_addr_o`` holds that address from INIT until the claim
+leaves RELEASE or ABORT (it falls when the core reset is released, or on entry
+to FENCE).
 
 RUN ends with a verdict as listed in section 8.4. In END the core reset is
 asserted, local read responses still owed are dropped and the verdict is
@@ -548,7 +551,10 @@ count is reached are folded.
 -----------
 
 The cycle count is 1 in the first cycle of RUN and counts every cycle after
-it. The run ends in the first of these cycles.
+it. The outcome is decided in the first of the cycles below. The compactor
+registers the retire lanes, so the claim leaves RUN for END two cycles after
+that cycle, and a job request until then is an abort in RUN without a
+verdict.
 
 .. table:: Run outcomes
 
