@@ -61,7 +61,8 @@ number. The table below lists the ports other than the core AXI ports.
    ``mgr_rst_ni``             in     1                       manager reset, synchronous, active low
    ``apb_*``                  \-     \-                      APB4 completer (section 4)
    ``irq_o``                  out    1                       level interrupt
-   ``lib_ar_*``, ``lib_r_*``  \-     \-                      AXI4 read manager, 128-bit data, 40-bit address
+   ``lib_ar_*``, ``lib_r_*``  \-     \-                      AXI4 read manager, 128-bit data, 40-bit address,
+                                                             4-bit ID, ARID always 0
    ``disp_claim_req_o``       out    NUM_CORES               claim request per core
    ``disp_claim_gnt_i``       in     NUM_CORES               claim grant per core
    ``disp_job_req_i``         in     NUM_CORES               dispatcher wants the core back
@@ -609,7 +610,7 @@ An epoch closes on the first of these events:
 * complete: a full pass of the rotation table, with the retry queue empty,
   finds no enabled good snippet with a non-empty need mask,
 * deadline: EPOCH_DEADLINE is not zero and that many cycles have passed since
-  the open,
+  the open was requested (the CTRL write or the automatic open),
 * software: ``CTRL.EPOCH_CLOSE`` is written, or TEST_EN is cleared.
 
 Closing broadcasts the close command, so no new run starts, waits until no

@@ -59,6 +59,7 @@ module cist_cluster_sched
   logic                               standby;
   logic                               rotate;
   logic                               close;
+  logic                               reopen;
   logic                               bind_any;
   logic       [          COUNT_W-1:0] binds;
   logic       [          COUNT_W-1:0] unbinds        [NUM_BUFS];
@@ -162,8 +163,10 @@ module cist_cluster_sched
   assign rotate   = cmd_i && (cmd_info_i.op == CMD_ROTATE) && (state_q[standby] == BUF_READY);
 
   // A ready image that was never rotated in belongs to the closing epoch, so
-  // the close frees it for the next epoch's first image.
+  // the close frees it for the next epoch's first image. An image that ends
+  // after an early close still holds the old tag and is freed by the next open.
   assign close    = cmd_i && (cmd_info_i.op == CMD_EPOCH_CLOSE);
+  assign reopen   = cmd_i && (cmd_info_i.op == CMD_EPOCH_OPEN);
   assign active_d = rotate ? standby : active_q;
 
   // A bind in the rotate cycle still lands on the old buffer, so it counts
@@ -185,7 +188,7 @@ module cist_cluster_sched
         BUF_READY: begin
           if (rotate) begin
             state_d[b] = BUF_ACTIVE;
-          end else if (close) begin
+          end else if (close || (reopen && (hdr_q[b].epoch != cmd_info_i.epoch))) begin
             state_d[b] = BUF_FREE;
           end
         end

@@ -445,8 +445,16 @@ module cist_sequencer
   logic              fm_close_q;
   logic [ IRQ_W-1:0] irq_q;
   logic              open_trigger;
+  logic              close_early;
+  logic              close_sent_q;
 
   assign open_trigger = ctl.test_en && (ctl.epoch_open || ctl.epoch_auto);
+
+  // A close that comes while an image is streaming is broadcast at once, so
+  // no run starts after it. The stream still ends, and the clusters drop its
+  // ready image at the next open.
+  assign close_early = close_req_q && !close_sent_q
+                    && (state_q inside {ST_STREAM, ST_STATUS, ST_AFTER});
 
   always_comb begin
     int_req = 1'b0;
@@ -461,15 +469,26 @@ module cist_sequencer
         int_op  = CMD_ROTATE;
       end
       ST_CLOSE_CMD: begin
-        int_req = 1'b1;
+        int_req = !close_sent_q;
         int_op  = CMD_EPOCH_CLOSE;
       end
-      default: ;
+      default: begin
+        int_req = close_early;
+        int_op  = close_early ? CMD_EPOCH_CLOSE : CMD_NOP;
+      end
     endcase
   end
 
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || (state_q == ST_IDLE)) begin
+      close_sent_q <= 1'b0;
+    end else if (close_early && int_load) begin
+      close_sent_q <= 1'b1;
+    end
+  end
+
   assign timer_load   = (state_q == ST_ROTATE) && int_load;
-  assign cycles_clear = (state_q == ST_IDLE) || ((state_q == ST_OPEN_CMD) && int_load);
+  assign cycles_clear = (state_q == ST_IDLE);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -620,7 +639,7 @@ module cist_sequencer
 
         // Close
         ST_CLOSE_CMD: begin
-          if (int_load) begin
+          if (int_load || close_sent_q) begin
             cur_valid_q <= 1'b0;
             state_q     <= ST_CLOSE_SETTLE;
           end

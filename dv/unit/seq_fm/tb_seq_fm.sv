@@ -560,6 +560,7 @@ module tb_seq_fm;
 
   task automatic phase_deadline();
     longint open_at;
+    bit     open_cmd_seen;
     longint close_at;
     int     busy_at_close;
     int     longest_left;
@@ -581,7 +582,9 @@ module tb_seq_fm;
     ctl_link.test_en        = 1'b1;
     u_regs.pulse_open();
 
-    open_at  = -1;
+    // The deadline counts from the open request, before the map clear
+    open_at  = cycle;
+    open_cmd_seen = 1'b0;
     close_at = -1;
     waited   = 0;
     while ((close_at < 0) && (waited < 20000)) begin
@@ -589,7 +592,7 @@ module tb_seq_fm;
       waited++;
       if (ring_link.cmd_valid && ring_link.cmd_ready) begin
         if (ring_link.cmd.op == CMD_EPOCH_OPEN) begin
-          open_at = cycle;
+          open_cmd_seen = 1'b1;
         end else if (ring_link.cmd.op == CMD_EPOCH_CLOSE) begin
           close_at      = cycle;
           busy_at_close = u_ring.busy_cores();
@@ -599,7 +602,7 @@ module tb_seq_fm;
     end
     wait_closes(1, 5000, "deadline");
 
-    if ((open_at < 0) || (close_at < 0)) begin
+    if (!open_cmd_seen || (close_at < 0)) begin
       fail("deadline: open or close command not seen");
     end else if ((close_at - open_at < 3000) || (close_at - open_at > 3200)) begin
       fail($sformatf("deadline: close sent %0d cycles after the open", close_at - open_at));
