@@ -333,9 +333,10 @@ module cist_tb_core
         booted     = 1'b0;
         aborted    = 1'b0;
       end
-      // An abort before the run has ended drops its verdict; one in END keeps it
+      // An abort before the run has ended drops its verdict. Once the core is
+      // back in reset after its boot the claim is in END, and the verdict stands.
       if (claim_open && !aborted && claim_req_i && claim_gnt_i && (job_req_i || !mgr_rst_ni))
-        aborted = !(booted && !rst_ni && !test_boot_i);
+        aborted = !(booted && !rst_ni);
 
       // The block touches a core only while it owns it
       if (rst_q && !rst_ni && !claim_gnt_i && eligible_i)
