@@ -99,3 +99,45 @@ UNIT_TESTS += ref-selftest
 
 .PHONY: images ref-selftest $(REF_CHECKS)
 .SECONDARY: $(foreach name,$(SNIPPETS),$(addprefix $(IMAGE_DIR)/$(name),.elf .sym .bin .tmpl))
+
+# ============================================================================
+# Coverage library
+# ============================================================================
+
+# Sixteen snippets of 2000 to 6000 cycles alone, numbered by this order
+COV_SNIPPETS := cov_add_chain cov_shift_rot cov_compare cov_branch_tree cov_jump_table \
+                cov_call_ret cov_byte_copy cov_half_word cov_word_sum cov_mul_acc \
+                cov_div_rem cov_crc_bits cov_fib_mod cov_bubble_sort cov_matrix cov_straight
+
+COV_TRACES   := $(COV_SNIPPETS:%=$(IMAGE_DIR)/%.trace)
+COV_GOLDENS  := $(COV_SNIPPETS:%=$(IMAGE_DIR)/%.golden)
+COV_IMAGES   := $(COV_SNIPPETS:%=$(IMAGE_DIR)/%.img.hex)
+COV_METAS    := $(COV_SNIPPETS:%=$(IMAGE_DIR)/%.meta)
+COV_LIBRARY  := $(IMAGE_DIR)/coverage.lst
+
+images-cov: $(COV_IMAGES) $(COV_METAS) $(COV_TRACES) $(COV_LIBRARY)
+
+$(COV_LIBRARY): $(REF_DIR)/ref.mk | $(IMAGE_DIR)
+	@rm -f $@
+	@index=0; for name in $(COV_SNIPPETS); do echo "$$index $$name" >>$@; index=$$((index + 1)); done
+
+$(IMAGE_DIR)/goldens_cov.lst: $(REF_DIR)/ref.mk | $(IMAGE_DIR)
+	@rm -f $@
+	@for name in $(COV_SNIPPETS); do echo "$(IMAGE_DIR)/$$name.trace $(IMAGE_DIR)/$$name.golden" >>$@; done
+
+$(COV_GOLDENS) &: $(COV_TRACES) $(IMAGE_DIR)/goldens_cov.lst $(REF_PKG) $(REF_DIR)/cist_goldgen.sv
+	$(SIM_RUN) -f $(REF_DIR)/cist_goldgen.f $(SIM_TOP) cist_goldgen $(SIM_SEED) 1 \
+	  +list=$(IMAGE_DIR)/goldens_cov.lst
+
+# Same builder as the main library, numbered from the coverage list
+$(IMAGE_DIR)/cov_%.img.hex $(IMAGE_DIR)/cov_%.meta: $(IMAGE_DIR)/cov_%.bin $(IMAGE_DIR)/cov_%.tmpl \
+    $(IMAGE_DIR)/cov_%.sym $(IMAGE_DIR)/cov_%.trace $(IMAGE_DIR)/cov_%.golden $(COV_LIBRARY) \
+    $(REF_DIR)/build_image.py
+	$(PYTHON) $(REF_DIR)/build_image.py --name cov_$* --library $(COV_LIBRARY) \
+	  --symbols $(IMAGE_DIR)/cov_$*.sym --code $(IMAGE_DIR)/cov_$*.bin \
+	  --template $(IMAGE_DIR)/cov_$*.tmpl --trace $(IMAGE_DIR)/cov_$*.trace \
+	  --golden $(IMAGE_DIR)/cov_$*.golden --hex $(IMAGE_DIR)/cov_$*.img.hex \
+	  --meta $(IMAGE_DIR)/cov_$*.meta
+
+.PHONY: images-cov
+.SECONDARY: $(foreach name,$(COV_SNIPPETS),$(addprefix $(IMAGE_DIR)/$(name),.elf .sym .bin .tmpl))
