@@ -91,10 +91,24 @@ write-back values and memory accesses. It needs Debian's
 
 ## Measured results
 
+Each figure below was measured by the make target beside it, on the fixed
+seeds of the tests. Full-size runs use 16 clusters (64 cores).
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Clock, full size, slow corner | 333 MHz (3000 ps) | worst slack +688 ps before layout | `make synth` |
-| Cells, full size | | 962,508 cells, 224,487 flops, 133 macros | `make synth` |
+| Job request to claim request low, worst abort | 48 cycles | 33 cycles (RST_PULSE 32), 17 (RST_PULSE 16), at 1 and 16 clusters | `make abort-full` |
+| Jobs lost to testing at 70% load | under 1% | 0.00% (7,793 jobs completed with and without testing in 1 M cycles) | `make jobloss` |
+| Core-snippet pairs passed within 3 M cycles | 99% | 100%, 99% reached after 1,573,695 cycles | `make coverage-target` |
+| Stochastic model prediction of the 99% point | | 1.310 M cycles (analytic), 1.320 M (Monte Carlo) | `make coverage-target` |
+| Run-time stretch under bank contention | | 1.004 overall, 1.010 worst snippet | `make stretch` |
+| 4 KiB image, first R beat to last cluster claiming | about 530 cycles | 544 cycles (530 at one cluster) | `make delivery` |
+| Clock, full size, slow corner, before layout | 333 MHz (3000 ps) | worst slack +688 ps on clk, +6866 ps on wrck | `make synth` |
+| Area, full size | | 962,508 cells, 224,487 flops, 133 macros | `make synth` |
+
+The stochastic model is optimistic by about 20% against the measured 99%
+point. It counts a pair once per window, while the block streams an image
+with the need mask read before the previous window's passes have arrived, so
+some cores run a snippet they have already passed.
 
 ## Known issues
 
