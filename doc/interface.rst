@@ -438,9 +438,10 @@ while a job is queued, so request stays high.
 
 From the abort cycle to the first cycle in which ``disp_claim_req_o[c]`` is
 low, at most 48 cycles pass, whatever the state and the traffic. The design
-lowers request ``RST_PULSE + 1`` cycles after an abort in INIT, RUN or END
-(33 cycles at the largest pulse) and one cycle after an abort in the grant
-cycle or in DRAIN. The
+lowers request ``RST_PULSE + 1`` cycles after an abort in INIT or RUN (33
+cycles at the largest pulse), at most ``max(RST_PULSE, 2) + 1`` cycles after an
+abort in END, because the verdict handed over must be classified first, and
+one cycle after an abort in the grant cycle or in DRAIN. The
 dispatcher's own delay in lowering grant is outside this bound. A manager
 reset aborts every claimed core in the same way, counted from its first cycle.
 

@@ -277,12 +277,15 @@ module cist_core_slice_tb;
       if (run.result_valid) begin
         ack_wait       = 1 + $urandom % 2;
         ack_quarantine = ($urandom % 100) < quar_pct;
+        // The cluster acknowledges one or two cycles after the verdict
         if (ack_wait == 1) begin
           ack_q <= 1'b1;
           ack_wait = 0;
           if (ack_quarantine) begin
             quarantined_q <= 1'b1;
           end
+        end else begin
+          ack_wait = 1;
         end
       end
 

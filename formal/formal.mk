@@ -1,0 +1,133 @@
+# ============================================================================
+# formal.mk : SymbiYosys proofs and their assertions in simulation
+# ============================================================================
+
+SHELL := /bin/bash
+
+ifeq ($(origin SIM_RUN),undefined)
+include tools/tools.mk
+endif
+
+CHECK          ?= scripts/check.sh
+FORMAL_BUILD   := build/formal
+FORMAL_JOBS    ?= $(shell nproc)
+FORMAL_TIMEOUT ?= 540
+SBY            := sby -f
+FORMAL_VL      := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                  --timescale 1ns/1ps
+
+FORMAL_CHECKS :=
+
+# ============================================================================
+# Proofs
+# ============================================================================
+
+# A proof passes only when every assertion is proved. A counterexample, an
+# undecided engine or the time limit is a failure.
+define formal_proof
+FORMAL_CHECKS += formal-$(1)
+formal-$(1):
+	@CHECK_TIMEOUT=$$(FORMAL_TIMEOUT) $$(CHECK) formal-$(1) \
+	  $$(SBY) -d $$(FORMAL_BUILD)/$(1) $(2) $(3)
+endef
+
+$(eval $(call formal_proof,core-iso-pulse3,formal/core_iso/cist_core_iso.sby,pulse3))
+$(eval $(call formal_proof,core-iso-pulse32,formal/core_iso/cist_core_iso.sby,pulse32))
+$(eval $(call formal_proof,core-iso-pulse1,formal/core_iso/cist_core_iso.sby,pulse1))
+$(eval $(call formal_proof,core-iso-cover,formal/core_iso/cist_core_iso.sby,cover))
+$(eval $(call formal_proof,ring-head-safety,formal/ring_head/cist_ring_head.sby,safety))
+$(eval $(call formal_proof,ring-head-progress,formal/ring_head/cist_ring_head.sby,progress))
+$(eval $(call formal_proof,ring-head-cover,formal/ring_head/cist_ring_head.sby,cover))
+$(eval $(call formal_proof,fifo-depth1,formal/fifo/cist_fifo.sby,depth1))
+$(eval $(call formal_proof,fifo-depth3,formal/fifo/cist_fifo.sby,depth3))
+$(eval $(call formal_proof,fifo-depth8,formal/fifo/cist_fifo.sby,depth8))
+$(eval $(call formal_proof,fifo-cover,formal/fifo/cist_fifo.sby,cover))
+$(eval $(call formal_proof,async-fifo-depth2,formal/async_fifo/cist_async_fifo.sby,depth2))
+$(eval $(call formal_proof,async-fifo-depth4,formal/async_fifo/cist_async_fifo.sby,depth4))
+$(eval $(call formal_proof,async-fifo-depth8,formal/async_fifo/cist_async_fifo.sby,depth8))
+$(eval $(call formal_proof,async-fifo-cover,formal/async_fifo/cist_async_fifo.sby,cover))
+$(eval $(call formal_proof,fault-mgr-prove,formal/fault_mgr/cist_fault_mgr.sby,prove))
+
+# The pass map clears take LIB_ENTRIES cycles, too deep for a cover search.
+# The bounded search must instead break an assertion that rules out a second
+# pass of the marked bit, which shows the recording path can be reached.
+FORMAL_CHECKS += formal-fault-mgr-reach
+
+formal-fault-mgr-reach:
+	@CHECK_TIMEOUT=$(FORMAL_TIMEOUT) $(CHECK) $@ bash -c '$(SBY) -d $(FORMAL_BUILD)/fault-mgr-reach \
+	  formal/fault_mgr/cist_fault_mgr.sby reach; test $$? -eq 2 \
+	  && grep -q "failed assertion .*a_no_second_pass" $(FORMAL_BUILD)/fault-mgr-reach/logfile.txt'
+
+# ============================================================================
+# Assertions in simulation
+# ============================================================================
+
+# The claim assertions ride on the core slice test. One run of three seeds
+# feeds two results, so that a failure of one assertion does not hide the
+# other.
+ISO_SVA_LOG := $(FORMAL_BUILD)/sva_core_iso.log
+
+FORMAL_CHECKS += formal-sva-core-iso-quiet formal-sva-core-iso-abort
+
+$(ISO_SVA_LOG):
+	@mkdir -p $(FORMAL_BUILD)
+	@for seed in 1 2 3; do \
+	  $(SIM_RUN) -f dv/unit/core_slice/cist_core_slice_tb.f dv/chk/cist_core_iso_fv_sva.sv \
+	    $(SIM_TOP) cist_core_slice_tb $(SIM_SEED) $$seed; \
+	done >$@ 2>&1 || true
+
+formal-sva-core-iso-quiet: $(ISO_SVA_LOG)
+	@$(CHECK) $@ bash -c 'test $$(grep -c "^PASS core_slice" $<) -eq 3 \
+	  && ! grep -q "u_fv_sva.a_reset_quiet" $<'
+
+formal-sva-core-iso-abort: $(ISO_SVA_LOG)
+	@$(CHECK) $@ bash -c 'test $$(grep -c "^PASS core_slice" $<) -eq 3 \
+	  && ! grep -q "u_fv_sva.a_abort_pulse" $<'
+
+FORMAL_CHECKS += formal-sva-ring-head
+
+formal-sva-ring-head:
+	@$(CHECK) $@ bash -c 'for seed in 1 2 3; do \
+	  $(SIM_RUN) -f dv/unit/lib_fetch/cist_lib_fetch_tb.f dv/chk/cist_ring_head_fv_sva.sv \
+	    $(SIM_TOP) cist_ring_head_tb $(SIM_SEED) $$seed || exit 1; done'
+
+FORMAL_CHECKS += formal-sva-fault-mgr
+
+formal-sva-fault-mgr:
+	@$(CHECK) $@ bash -c 'for seed in 1 2 3; do \
+	  $(SIM_RUN) -f dv/unit/seq_fm/seq_fm.f dv/chk/cist_fault_mgr_fv_sva.sv \
+	    $(SIM_TOP) tb_seq_fm $(SIM_SEED) $$seed || exit 1; done'
+
+FIFO_SVA_FILES  := rtl/common/cist_fifo.sv dv/chk/cist_common_chk.sv \
+                   dv/chk/cist_fifo_fv_sva.sv formal/fifo/cist_fifo_sva_tb.sv
+AFIFO_SVA_FILES := rtl/common/cist_sync.sv rtl/common/cist_async_fifo.sv \
+                   dv/chk/cist_async_fifo_fv_sva.sv formal/async_fifo/cist_async_fifo_sva_tb.sv
+
+FORMAL_CHECKS += formal-sva-fifo formal-sva-fifo-vl formal-sva-async-fifo formal-sva-async-fifo-vl
+
+formal-sva-fifo:
+	@$(CHECK) $@ $(SIM_RUN) $(FIFO_SVA_FILES) $(SIM_TOP) cist_fifo_sva_tb $(SIM_SEED) 1
+
+formal-sva-fifo-vl:
+	@$(CHECK) $@ bash -c 'mkdir -p $(FORMAL_BUILD)/vl_fifo \
+	  && $(FORMAL_VL) $(FIFO_SVA_FILES) --top-module cist_fifo_sva_tb \
+	       -Mdir $(FORMAL_BUILD)/vl_fifo -o tb -j 4 \
+	  && $(FORMAL_BUILD)/vl_fifo/tb'
+
+formal-sva-async-fifo:
+	@$(CHECK) $@ $(SIM_RUN) $(AFIFO_SVA_FILES) $(SIM_TOP) cist_async_fifo_sva_tb $(SIM_SEED) 1
+
+formal-sva-async-fifo-vl:
+	@$(CHECK) $@ bash -c 'mkdir -p $(FORMAL_BUILD)/vl_afifo \
+	  && $(FORMAL_VL) $(AFIFO_SVA_FILES) --top-module cist_async_fifo_sva_tb \
+	       -Mdir $(FORMAL_BUILD)/vl_afifo -o tb -j 4 \
+	  && $(FORMAL_BUILD)/vl_afifo/tb'
+
+# ============================================================================
+# Target
+# ============================================================================
+
+formal:
+	@$(MAKE) --no-print-directory -f formal/formal.mk -j $(FORMAL_JOBS) -k $(FORMAL_CHECKS)
+
+.PHONY: formal $(FORMAL_CHECKS) $(ISO_SVA_LOG)
