@@ -43,6 +43,11 @@ UNIT_FILES = {
                         "rtl/common/cist_ram_1r1w.sv"],
     "unit-ring-head":  ["rtl/global/cist_ring_head.sv",
                         "rtl/common/cist_fifo.sv"],
+    "unit-wrapper":    ["rtl/wrapper/cist_wrapper.sv",
+                        "rtl/wrapper/cist_wrapper_tap.sv",
+                        "rtl/wrapper/cist_wrapper_cdc.sv",
+                        "rtl/common/cist_async_fifo.sv",
+                        "rtl/common/cist_sync.sv"],
 }
 
 TABLE        = "dv/mutants/mutants.tsv"
@@ -251,8 +256,7 @@ def shuffle(keys, seed, work):
 
 # Equal shares per unit, the odd control lines to the first units and the
 # odd data lines to the last
-def quotas(count):
-    units = list(UNIT_FILES)
+def quotas(count, units):
     share = {}
     for kind, order in (("control", units), ("data", units[::-1])):
         for index in range(count // 2):
@@ -278,6 +282,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", default=FIRST_SEED)
     parser.add_argument("--count", type=int, default=FIRST_COUNT)
+    parser.add_argument("--units", nargs="+", default=None,
+                        help="draw only from these units (a later draw for a new unit)")
     parser.add_argument("--list", action="store_true",
                         help="print the candidate lines and stop")
     args = parser.parse_args()
@@ -285,8 +291,11 @@ def main():
     every_file = [path for paths in UNIT_FILES.values() for path in paths]
     flags = one_bit_names(every_file + sorted(
         os.path.join("rtl/if", name) for name in os.listdir("rtl/if")))
+    units = args.units or [unit for unit in UNIT_FILES if unit != "unit-wrapper"]
     pool = {}
     for unit, paths in UNIT_FILES.items():
+        if unit not in units:
+            continue
         for path in paths:
             for row in candidates(path, unit, flags):
                 pool[f"{path}:{row['line']}"] = row
@@ -308,7 +317,7 @@ def main():
     order = shuffle(sorted(key for key in pool if key not in taken),
                     args.seed, work)
 
-    share = quotas(args.count)
+    share = quotas(args.count, units)
     drawn = []
     for key in order:
         row = pool[key]
