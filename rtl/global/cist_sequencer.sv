@@ -33,6 +33,7 @@ module cist_sequencer
     ST_EVAL,
     ST_DECIDE,
     ST_WAIT_FREE,
+    ST_REFRESH,
     ST_STREAM,
     ST_STATUS,
     ST_AFTER,
@@ -300,6 +301,14 @@ module cist_sequencer
 
   assign rot_last = (ROT_LEN_W'(rot_ptr_q) + ROT_LEN_W'(1)) >= ctl.rot_len;
   assign qualify = usable_q && (need_q != '0);
+
+  // The wait for free buffers can outlast many runs of the previous window,
+  // so the passed row is read again just before the stream.
+  logic [NUM_CORES-1:0] fresh_need;
+  logic                 refresh_empty;
+
+  assign fresh_need    = ~passed_q & ~quar_q;
+  assign refresh_empty = (state_q == ST_REFRESH) && need_have_q && (fresh_need == '0);
   assign complete = (state_q == ST_DECIDE) && !qualify && !from_retry_q && !fm.retry_valid &&
                     ((skip_q + ROT_LEN_W'(1)) >= ctl.rot_len);
 
@@ -338,6 +347,12 @@ module cist_sequencer
       if (fm.need_rvalid && need_wait_q) begin
         need_have_q <= 1'b1;
         passed_q    <= fm.need_passed[NUM_CORES-1:0];
+      end
+
+      // Read the passed row again once the buffers are free
+      if ((state_q == ST_WAIT_FREE) && !close_req_q && free_ok && all_free_q) begin
+        need_req_q  <= 1'b1;
+        need_have_q <= 1'b0;
       end
 
       // Start a read pair for a new candidate
@@ -380,7 +395,7 @@ module cist_sequencer
       end_good_q    <= 1'b0;
       done_status_q <= DESC_NEW;
       image_good_q  <= 1'b0;
-    end else if ((state_q == ST_WAIT_FREE) && !close_req_q && free_ok && all_free_q) begin
+    end else if ((state_q == ST_REFRESH) && !close_req_q && need_have_q && (fresh_need != '0)) begin
       fetch_valid_q <= 1'b1;
       img_valid_q   <= 1'b1;
       done_seen_q   <= 1'b0;
@@ -428,6 +443,7 @@ module cist_sequencer
   logic take_retry;
 
   assign drop_retry = from_retry_q && (((state_q == ST_DECIDE) && !qualify) ||
+                                       refresh_empty ||
                                        ((state_q == ST_AFTER) && !image_good_q));
   assign take_retry = from_retry_q && (state_q == ST_ROTATE) && int_load;
 
@@ -594,7 +610,16 @@ module cist_sequencer
           if (close_req_q) begin
             state_q <= ST_CLOSE_CMD;
           end else if (free_ok && all_free_q) begin
-            state_q <= ST_STREAM;
+            state_q <= ST_REFRESH;
+          end
+        end
+
+        ST_REFRESH: begin
+          if (close_req_q) begin
+            state_q <= ST_CLOSE_CMD;
+          end else if (need_have_q) begin
+            need_q  <= fresh_need;
+            state_q <= (fresh_need == '0) ? ST_SELECT : ST_STREAM;
           end
         end
 
