@@ -407,6 +407,270 @@ module cist_ref_selftest;
   endtask
 
   // ==========================================================================
+  // Fault outcomes
+  // ==========================================================================
+
+  function automatic trace_entry_t make_entry(
+      logic [63:0] pc, logic [4:0] rd, logic wen, logic [63:0] wdata, byte kind = "-",
+      logic [39:0] addr = '0, logic [63:0] data = '0, int unsigned size = 0);
+    trace_entry_t entry;
+    entry.pc    = pc;
+    entry.insn  = 32'h0000_0013;
+    entry.rd    = rd;
+    entry.wen   = wen;
+    entry.wdata = wdata;
+    entry.kind  = kind;
+    entry.addr  = addr;
+    entry.data  = data;
+    entry.size  = size;
+    return entry;
+  endfunction
+
+  // Fold of a trace cut after 'retires' instructions, with the stores of the
+  // first 'stores' entries
+  function automatic logic [63:0] partial_signature(trace_t trace, int unsigned retires,
+                                                    int unsigned stores);
+    cist_ref_compactor        compactor;
+    logic              [39:0] addr;
+    logic              [63:0] data;
+    logic              [ 7:0] strb;
+    compactor = new();
+    foreach (trace[i]) begin
+      if (i < stores && trace[i].kind == "S") begin
+        store_beat(trace[i], addr, data, strb);
+        compactor.fold_store(addr, data, strb);
+      end
+      if (i < retires)
+        compactor.fold_retire(trace[i].pc, trace[i].rd, trace[i].wen, trace[i].wdata);
+    end
+    return compactor.signature();
+  endfunction
+
+  task automatic test_fault_outcomes();
+    trace_t              trace;
+    trace_t              changed;
+    core_fault_t         fault;
+    run_outcome_t        outcome;
+    logic         [63:0] golden;
+
+    trace.push_back(make_entry(64'h8000_0020, 5'd5, 1'b1, 64'h10));
+    trace.push_back(make_entry(64'h8000_0024, 5'd0, 1'b0, 64'h0, "S", 40'h80_0100_00, 64'hAB, 1));
+    trace.push_back(make_entry(64'h8000_0028, 5'd0, 1'b0, 64'h0));
+    trace.push_back(make_entry(64'h8000_0040, 5'd6, 1'b1, 64'h20));
+    trace.push_back(make_entry(64'h8000_0044, 5'd0, 1'b0, 64'h0, "S", 40'h80_0100_0A, 64'h1234, 2));
+    trace.push_back(make_entry(64'h8000_0048, 5'd7, 1'b1, 64'hFF));
+    golden  = trace_signature(trace);
+
+    // Clean run
+    outcome = predict_run(trace, no_fault(), golden, 900);
+    check(
+        outcome.cause == CAUSE_PASS && outcome.signature == golden && outcome.retired == 6 &&
+          outcome.cycles == 0,
+        "clean run passes");
+
+    // Stuck bit, on write-backs only
+    fault           = no_fault();
+    fault.kind      = CORE_STUCK_BIT;
+    fault.bit_index = 4;
+    fault.bit_value = 1'b1;
+    changed         = trace;
+    foreach (changed[i]) if (changed[i].wen) changed[i].wdata[4] = 1'b1;
+    outcome = predict_run(trace, fault, golden, 900);
+    check(outcome.cause == CAUSE_MISMATCH && outcome.signature == trace_signature(changed
+          ) && outcome.retired == 6, "stuck bit");
+    fault.bit_value = 1'b0;
+    fault.bit_index = 40;
+    outcome = predict_run(trace, fault, golden, 900);
+    check(outcome.cause == CAUSE_PASS, "stuck bit that matches every write-back escapes");
+
+    // Wrong target from the first taken branch at or after retire 1
+    fault       = no_fault();
+    fault.kind  = CORE_WRONG_TARGET;
+    fault.after = 1;
+    changed     = trace;
+    for (int i = 3; i < 6; i++) changed[i].pc = changed[i].pc + 64'h8;
+    outcome = predict_run(trace, fault, golden, 900);
+    check(outcome.cause == CAUSE_MISMATCH && outcome.signature == trace_signature(changed),
+          "wrong branch target");
+    fault.after = 3;
+    outcome     = predict_run(trace, fault, golden, 900);
+    check(outcome.cause == CAUSE_PASS, "no taken branch after the fault point");
+
+    // Hang: retires stop, the store of the stalled instruction is folded
+    fault       = no_fault();
+    fault.kind  = CORE_HANG;
+    fault.after = 4;
+    outcome     = predict_run(trace, fault, golden, 900);
+    check(
+        outcome.cause == CAUSE_HANG && outcome.retired == 4 && outcome.cycles == 900 &&
+          outcome.signature == partial_signature(
+        trace, 4, 5), "hang");
+    fault.after = 6;
+    outcome     = predict_run(trace, fault, golden, 900);
+    check(outcome.cause == CAUSE_PASS && outcome.retired == 6, "hang past the last retire");
+
+    // Errant store ends the run before it is folded
+    fault             = no_fault();
+    fault.kind        = CORE_ERRANT_STORE;
+    fault.store_index = 1;
+    outcome           = predict_run(trace, fault, golden, 900);
+    check(
+        outcome.cause == CAUSE_ERRANT && outcome.retired == 4 &&
+          outcome.signature == partial_signature(
+        trace, 4, 4), "errant second store");
+    fault.store_index = 0;
+    outcome           = predict_run(trace, fault, golden, 900);
+    check(
+        outcome.cause == CAUSE_ERRANT && outcome.retired == 1 &&
+          outcome.signature == partial_signature(
+        trace, 1, 1), "errant first store");
+    fault.store_index = 2;
+    outcome           = predict_run(trace, fault, golden, 900);
+    check(outcome.cause == CAUSE_PASS, "errant store past the last store");
+  endtask
+
+  // ==========================================================================
+  // Retry queue depth
+  // ==========================================================================
+
+  task automatic test_retry_depth();
+    cist_ref_model model;
+    model = new(64);
+    model.epoch_open();
+
+    // Seventeen first failures on seventeen snippets
+    for (int core = 0; core < 17; core++) begin
+      void'(model.record_verdict(make_verdict(6'(core), 8'(100 + core), 4'd1, CAUSE_MISMATCH)));
+    end
+    check(model.retry_count() == RetryDepth, "retry queue holds 16");
+    check(!model.retry_queued(8'd116), "full queue takes no new entry");
+    check(model.log_count() == 16 && model.log_lost == 1, "every first failure is logged");
+
+    // Deduplicated while queued, queued again after the pop
+    void'(model.record_verdict(make_verdict(6'd20, 8'd100, 4'd1, CAUSE_HANG)));
+    check(model.retry_count() == RetryDepth, "queued snippet not queued twice");
+    check(model.retry_pop() == 8'd100, "oldest retry first");
+    void'(model.record_verdict(make_verdict(6'd21, 8'd116, 4'd1, CAUSE_HANG)));
+    check(model.retry_count() == RetryDepth && model.retry_queue[15].snippet == 8'd116,
+          "free entry taken");
+    void'(model.record_verdict(make_verdict(6'd22, 8'd100, 4'd1, CAUSE_HANG)));
+    check(!model.retry_queued(8'd100), "full again");
+  endtask
+
+  // ==========================================================================
+  // Image picks against the retry queue
+  // ==========================================================================
+
+  task automatic test_picks();
+    cist_ref_model model;
+    string         problem;
+    model               = new(4);
+    model.settle_cycles = 100;
+    model.now           = 1000;
+    model.epoch_open();
+    for (int d = 1; d <= 4; d++) model.descriptor_write(8'(d), 1'b1);
+
+    // Rotation picks with nothing queued
+    model.now = 1200;
+    check(model.image_pick(8'd1) == "" && model.retry_picks == 0, "rotation pick");
+    model.image_result(8'd1, STATUS_GOOD);
+    check(!model.irq_status[IrqImageBad], "good image");
+
+    // A retry queued after the previous pick may be taken now or later
+    model.now = 1300;
+    void'(model.record_verdict(make_verdict(0, 8'd1, 4'd1, CAUSE_MISMATCH)));
+    model.now = 1500;
+    check(model.image_pick(8'd2) == "" && model.raced_picks == 1, "retry racing the pick");
+    model.now = 2000;
+    problem   = model.image_pick(8'd3);
+    check(problem != "", "settled retry passed over");
+    model.now = 2100;
+    check(model.image_pick(8'd1) == "" && model.retry_picks == 1 && model.retry_count() == 0,
+          "retry taken");
+
+    // A retry whose image comes back bad is dropped
+    model.now = 2600;
+    model.image_result(8'd1, STATUS_CRC_ERR);
+    check(model.irq_status[IrqImageBad] && model.irq_status[IrqRetryDrop] && model.retry_drops == 1,
+          "bad retry image dropped");
+    model.irq_clear('1);
+
+    // A disabled snippet is dropped without a read
+    void'(model.record_verdict(make_verdict(1, 8'd2, 4'd1, CAUSE_HANG)));
+    model.now = 2800;
+    model.descriptor_write(8'd2, 1'b0);
+    model.now = 3000;
+    check(model.image_pick(8'd3) == "" && model.retry_count() == 1, "retry still racing");
+    model.now = 3500;
+    check(model.image_pick(8'd4
+          ) == "" && model.retry_count() == 0 && model.retry_drops == 2 &&
+              model.irq_status[IrqRetryDrop],
+          "disabled retry dropped");
+    model.now = 3600;
+    check(model.image_pick(8'd2) != "", "disabled snippet picked");
+    check(model.image_pick(8'd1) != "", "bad image picked");
+
+    // A retry needed by no core is dropped
+    model.irq_clear('1);
+    model.now = 3700;
+    void'(model.record_verdict(make_verdict(2, 8'd3, 4'd1, CAUSE_ERRANT)));
+    void'(model.record_verdict(make_verdict(2, 8'd4, 4'd1, CAUSE_ERRANT)));
+    for (int core = 0; core < 4; core++) begin
+      if (core != 2) void'(model.record_verdict(make_verdict(6'(core), 8'd3, 4'd1, CAUSE_PASS)));
+    end
+    check(model.need_mask(8'd3) == 64'h0 && model.quarantined(2), "need mask empty");
+    model.now = 4000;
+    check(model.image_pick(8'd4) == "", "pick after the emptied need mask");
+    model.now = 4500;
+    check(model.image_pick(8'd4) == "" && model.retry_count() == 0 && model.retry_drops == 3,
+          "unneeded retry dropped");
+
+    // A complete close drops what is left
+    model.irq_clear('1);
+    model.quarantine_clear(2);
+    void'(model.record_verdict(make_verdict(2, 8'd4, 4'd1, CAUSE_HANG)));
+    check(model.retry_count() == 1, "queued before the close");
+    model.epoch_close(CLOSE_COMPLETE);
+    check(model.retry_count() == 0 && model.irq_status[IrqRetryDrop],
+          "complete close drops retries");
+  endtask
+
+  // ==========================================================================
+  // Log read order
+  // ==========================================================================
+
+  task automatic test_log_order();
+    cist_ref_model        model;
+    verdict_t             verdict;
+    logic          [31:0] meta     [3];
+    logic          [63:0] signature[3];
+    model = new(8);
+    model.epoch_open();
+    model.set_cycle_limit(8'd5, 1000);
+
+    for (int i = 0; i < 3; i++) begin
+      model.now         = (i == 2) ? 500 : 100 + 10 * i;
+      verdict           = make_verdict(6'(i), 8'd5, 4'd1, CAUSE_MISMATCH);
+      verdict.signature = 64'(i + 1);
+      void'(model.record_verdict(verdict));
+      meta[i]      = log_meta_word(model.log[i]);
+      signature[i] = verdict.signature;
+    end
+    check(model.log[0].at == 100 && model.log[2].at == 500, "entry times");
+
+    // Close entries may swap, distant ones may not
+    check(model.log_take(meta[1], 32'd100, signature[1], 32'd900, 20) == "", "close entries swap");
+    check(model.log_take(meta[2], 32'd100, signature[2], 32'd900, 20) != "",
+          "distant entries swap");
+    check(model.log_count() == 1, "taken entries leave the model");
+    check(model.log_take(meta[0], 32'd100, signature[0], 32'd1001, 20) != "",
+          "cycles past the limit");
+    check(model.log_take(meta[0], 32'd99, signature[0], 32'd900, 20) != "", "wrong retire count");
+    check(model.log_take(meta[0], 32'd100, signature[0], 32'd900, 20) == "", "exact entry");
+    check(model.log_count() == 0, "log empty");
+  endtask
+
+  // ==========================================================================
   // Run
   // ==========================================================================
 
@@ -415,6 +679,10 @@ module cist_ref_selftest;
     test_classes();
     test_pass_maps();
     test_retry_and_log();
+    test_fault_outcomes();
+    test_retry_depth();
+    test_picks();
+    test_log_order();
     test_images();
     $display("%0d checks, %0d errors", checks, errors);
     if (errors != 0) begin
