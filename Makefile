@@ -103,7 +103,7 @@ synth:
 # ============================================================================
 
 # Units whose own tests pass, so that their share of the mutants runs in CI
-MUTANT_TESTS := unit-seq-fm unit-cluster unit-core-slice unit-regfile \
+MUTANT_TESTS := unit-seq-fm unit-cluster unit-core-slice unit-regfile unit-wrapper \
                 unit-lib-fetch unit-ring-head
 
 mutants:

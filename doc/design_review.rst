@@ -24,71 +24,118 @@ waited 48 cycles.
 
 The findings of the first review are listed below.
 
-.. table:: First review findings
+.. list-table:: First review findings
+   :header-rows: 1
+   :widths: 5 35 8 30 22
 
-   ====  ======================================================  ========  ======================================================  ==========================================
-   Id    Failing case                                            Severity  Fix                                                     Covered by
-   ====  ======================================================  ========  ======================================================  ==========================================
-   R1    A core is granted and still draining or initialising    high      The run binds to the active buffer in its grant cycle   ``make model`` (cist_buffer),
-         when the window rotates. The old buffer does not count            and stays counted until release or abort. Header,       ``unit-cluster`` (retiring buffer kept
-         it, reports free and is refilled, or the run takes                code and template come from the bound buffer.           until unbind)
-         code, header and template from different snippets.
-   R2    The last AW or AR of a job is presented but not         high      Requests presented in the grant cycle are drain          ``make model`` (cist_claim,
-         accepted when grant rises. Holding it withdraws VALID             traffic and are forwarded. So are W beats presented      DRAIN_PRESENTED, W_IN_GRANT_CYCLE,
-         and the core reset loses the job's store.                         then and an AW whose W the network already took.        AW_FOR_TAKEN_W), ``unit-core-slice``
-   R3    At the end of a run the core leaves reset in             medium    Request falls first. The core stays in reset with its   ``make model`` (GATE_TO_GRANT),
-         pass-through while grant is still high, and its boot              ports gated until grant is sampled low.                ``unit-core-slice``
-         fetch reaches the network.
-   R4    At the second swap the current bitmap still holds an    high      Opening an epoch clears the new current map before any  ``unit-seq-fm`` (open clears the map,
-         older epoch's passes, every need mask is empty and                need mask is read. Verdicts wait in the intake.         reset clear)
-         the epoch closes with no runs.
-   R5    After an automatic reopen the clusters still hold the   medium    Runs start only on an image whose tag is the open       ``unit-seq-fm`` (first image rotates at
-         old epoch's image, and its verdicts arrive for a                  epoch's. Opening streams a fresh image and rotates      once), ``unit-cluster`` (want needs the
-         closed epoch.                                                     without waiting for the window timer. A ready image     tag)
-                                                                           left at the close is freed.
-   R6    A retry whose image has gone bad or been disabled is    high      The retry head gets the enabled-and-good check. A       ``unit-seq-fm`` (retry dropped with
-         fetched forever and no rotation happens again.                    failing retry, or one whose image ends bad, is          RETRY_DROP)
-                                                                           dropped.
-   R7    WRSTN pulses mid-image and resets only the write        medium    Each reset is synchronised to the other side, both      ``unit-wrapper`` (each reset alone
-         pointer of the image FIFO, so the reader takes stale              sides stay in reset until both have ended, refused      mid-image, power-up)
-         words. A manager reset alone replays consumed words.              pushes set a sticky bit, wrapper images carry a start
-                                                                           marker and a cut image ends bad.
-   R8    A verdict needs 143 bits or more and does not fit two   medium    One flit carries the signature, the other the           ``unit-cluster``, ``unit-ring-head``,
-         64-bit flits.                                                     metadata with counts saturated to 20 and 22 bits.       ``ref-selftest`` (metadata packing)
-   R9    Four 64-bit banks give four words a cycle, equal to     medium    Two 64 x 256 banks per buffer and a 32-byte line        ``unit-cluster`` (grant within 8
-         the fetch demand of four dual-retire cores, so                    buffer per port give eight words a cycle.               cycles). The stretch measurement is not
-         contended runs stretch and trip a tight cycle limit.                                                                      built yet.
-   ====  ======================================================  ========  ======================================================  ==========================================
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A core is granted and still draining or initialising when the window rotates. The old buffer does not count it, reports free and is refilled, or the run takes code, header and template from different snippets.
+     - high
+     - The run binds to the active buffer in its grant cycle and stays counted until release or abort. Header, code and template come from the bound buffer.
+     - ``make model`` (cist_buffer), ``unit-cluster``, ``t_rotation`` (a core draining and one in INIT at the rotation)
+   * - R2
+     - The last AW or AR of a job is presented but not accepted when grant rises. Holding it withdraws VALID and the core reset loses the job's store.
+     - high
+     - Requests presented in the grant cycle are drain traffic and are forwarded. So are W beats presented then and an AW whose W the network already took.
+     - ``make model`` (cist_claim), ``unit-core-slice``, ``t_abort_corners`` (claim_drain_presented_ar, claim_w_before_aw, claim_w_taken_ahead), formal ``core-iso``
+   * - R3
+     - At the end of a run the core leaves reset in pass-through while grant is still high, and its boot fetch reaches the network.
+     - medium
+     - Request falls first. The core stays in reset with its ports gated until grant is sampled low.
+     - ``make model`` (GATE_TO_GRANT), ``unit-core-slice``, ``t_abort_corners`` (claim_release_grant_high)
+   * - R4
+     - At the second swap the current bitmap still holds an older epoch's passes, every need mask is empty and the epoch closes with no runs.
+     - high
+     - Opening an epoch clears the new current map before any need mask is read. Verdicts wait in the intake.
+     - ``unit-seq-fm``, ``t_epochs`` (map reads zero at every open, three swaps)
+   * - R5
+     - After an automatic reopen the clusters still hold the old epoch's image, and its verdicts arrive for a closed epoch.
+     - medium
+     - Runs start only on an image whose tag is the open epoch's. Opening streams a fresh image and rotates without waiting for the window timer. A ready image of an old epoch is freed at the close or the next open.
+     - ``unit-seq-fm``, ``unit-cluster``, ``t_epochs`` (every run's image fetched after its epoch began)
+   * - R6
+     - A retry whose image has gone bad or been disabled is fetched forever and no rotation happens again.
+     - high
+     - The retry head gets the enabled-and-good check. A failing retry, or one whose image ends bad, is dropped.
+     - ``unit-seq-fm``, ``t_retry_bad``
+   * - R7
+     - WRSTN pulses mid-image and resets only the write pointer of the image FIFO, so the reader takes stale words. A manager reset alone replays consumed words.
+     - medium
+     - Each reset is synchronised to the other side, both sides stay in reset until both have ended, refused pushes set a sticky bit, wrapper images carry a start marker and a cut image ends bad.
+     - ``unit-wrapper``, ``t_wrapper_resets``, formal ``async-fifo``
+   * - R8
+     - A verdict needs 143 bits or more and does not fit two 64-bit flits.
+     - medium
+     - One flit carries the signature, the other the metadata with counts saturated to 20 and 22 bits.
+     - ``unit-cluster``, ``unit-ring-head``, ``ref-selftest``, formal ``ring-head``
+   * - R9
+     - Four 64-bit banks give four words a cycle, equal to the fetch demand of four dual-retire cores, so contended runs stretch and trip a tight cycle limit.
+     - medium
+     - Two 64 x 256 banks per buffer and a 32-byte line buffer per port give eight words a cycle.
+     - ``unit-cluster`` (grant within 8 cycles), ``make stretch`` (1.004 overall, 1.010 worst snippet)
 
 3 Second review
 ===============
 
-The cases of the second review are listed below.
+The cases of the second review, and the faults that the models, the formal
+proofs and the tests found later, are listed below.
 
-.. table:: Second review cases
+.. list-table:: Second review and later findings
+   :header-rows: 1
+   :widths: 5 35 8 30 22
 
-   ====  ======================================================  ========  ======================================================  ==========================================
-   Id    Failing case                                            Severity  Fix                                                     Covered by
-   ====  ======================================================  ========  ======================================================  ==========================================
-   S1    A 1,040-byte image without template. A healthy core     high      Reads outside the image and scratch windows return      ``unit-core-slice``, snippet
-         prefetches the line past the image end, the read is               zeros with OKAY and do not end the run. Only writes     ``image_end``
-         taken as errant and the core is quarantined.                      outside scratch are errant.
-   S2    A manager reset with four bursts outstanding clears     high      The AR holding register and the count of owed beats     ``unit-lib-fetch`` (manager reset with
-         the fetch's count. Old beats are taken as the next                sit in the core domain. Old beats are discarded and a   beats owed and an AR held)
-         image and a good descriptor is marked bad, and a                  presented AR completes before a new one.
-         presented AR is withdrawn.
-   S3    After a rotate, a cluster that has not seen it yet      high      Free reports are ignored until the rotate is back at    ``make model`` (cist_buffer,
-         still reports the old ready buffer free, and the next             the head and every report has been refreshed. A         REFRESH_CYCLES), ``unit-seq-fm``
-         image overwrites the buffer of a running core.                    standby is reported free only when empty.               (late report)
-   S4    An abort during drain waits for the forwarded traffic,  high      An abort in the grant cycle or in drain lowers request  ``make model`` (RELEASE_ON_ABORT),
-         which the network may hold for 80 cycles, breaking                at once without a reset. The traffic completes on its   ``unit-core-slice`` (worst abort)
-         the 48-cycle bound.                                               normal path and new requests wait for grant low.
-   S5    At power-up with wrck stopped the wrapper is never      medium    The clock side ignores wrapper register requests while  ``unit-wrapper`` (power-up from a random
-         reset, and a request flop that powers up high                     the synchronised WRSTN is low. WRSTN stays low in       state)
-         performs a random register write.                                 service.
-   S6    A wrapper reset clears the write pointer while the      medium    The write pointer is cleared only after the manager     ``unit-wrapper`` (fast wrck, each reset
-         manager side is reading, and the reader replays an                side confirms that it holds its read pointer.           alone mid-image)
-         old word. Found while testing the R7 fix.
-   S7    A drain that reaches DRAIN_LIMIT ends in RELEASE with   high      A drain that reaches the limit ends as an abort in      ``make model`` (LIMIT_KEEPS_CORE),
-         the core in reset, withdrawing a presented VALID.                 drain does, without a reset. Found by the claim model.  ``unit-core-slice`` (drain limit)
-   ====  ======================================================  ========  ======================================================  ==========================================
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A 1,040-byte image without template. A healthy core fetches the line past the image end, the read is taken as errant and the core is quarantined.
+     - high
+     - Reads outside the image and scratch windows return zeros with OKAY and do not end the run. Only writes outside scratch are errant.
+     - every top-level test: snippet ``image_end`` is 1,040 bytes and the core model fetches 32-byte lines, so its last line reads past the end, and it passes
+   * - S2
+     - A manager reset with four bursts outstanding clears the fetch's count. Old beats are taken as the next image, a good descriptor is marked bad, and a presented AR is withdrawn.
+     - high
+     - The AR holding register and the count of owed beats sit in the core domain. Old beats are discarded and a presented AR completes before a new one.
+     - ``unit-lib-fetch`` (manager resets with beats owed and an AR held)
+   * - S3
+     - After a rotate, a cluster that has not seen it yet still reports the old ready buffer free, and the next image overwrites the buffer of a running core.
+     - high
+     - Free reports are ignored until the rotate is back at the head and every report has been refreshed. A standby is reported free only when empty.
+     - ``make model`` (cist_buffer), ``unit-seq-fm``, ``t_rotation`` (buf_stale_report)
+   * - S4
+     - An abort during drain waits for the forwarded traffic, which the network may hold for 80 cycles, breaking the 48-cycle bound.
+     - high
+     - An abort in the grant cycle or in drain lowers request at once without a reset. The traffic completes on its normal path and new requests wait for grant low.
+     - ``make model``, ``t_abort_corners`` (claim_abort_grant_ar), formal ``core-iso``
+   * - S5
+     - At power-up with wrck stopped the wrapper is never reset, and a request flop that powers up high performs a random register write.
+     - medium
+     - The clock side ignores wrapper register requests while the synchronised WRSTN is low. WRSTN stays low in service.
+     - ``unit-wrapper`` (power-up from a random state)
+   * - S6
+     - A wrapper reset clears the write pointer while the manager side is reading, and the reader replays an old word. Found while testing the R7 fix.
+     - medium
+     - The write pointer is cleared only after the manager side confirms that it holds its read pointer.
+     - ``unit-wrapper`` (fast wrck, each reset alone mid-image)
+   * - S7
+     - A drain that reaches DRAIN_LIMIT ends in RELEASE with the core in reset, withdrawing a presented VALID. Found by the claim model.
+     - high
+     - A drain that reaches the limit ends as an abort in drain does, without a reset.
+     - ``make model`` (LIMIT_KEEPS_CORE), ``t_abort_corners`` (claim_drain_limit)
+   * - S8
+     - A deadline or software close that comes while an image streams is held until the stream ends, so cores are claimed for about 280 cycles after the close. Found by ``t_epochs``.
+     - medium
+     - The close is broadcast at once, and the deadline counts from the open request.
+     - ``t_epochs``, ``unit-seq-fm``
+   * - S9
+     - With RST_PULSE of 1, an abort in END waits for the verdict to be classified and lowers request one cycle later than RST_PULSE + 1. Found by the formal proof.
+     - low
+     - The bound for an abort in END is max(RST_PULSE, 2) + 1 cycles, well inside 48.
+     - formal ``core-iso-pulse1``

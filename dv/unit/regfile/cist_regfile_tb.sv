@@ -212,6 +212,16 @@ module cist_regfile_tb
 
   int errors = 0;
 
+  // Stop early so that a broken design cannot flood the log
+  localparam int ERROR_LIMIT = 100;
+
+  always @(errors) begin
+    if (errors >= ERROR_LIMIT) begin
+      $display("FAIL cist_regfile_tb (%0d errors, stopped)", errors);
+      $fatal(1, "error limit reached");
+    end
+  end
+
   // One transfer. Called right after a rising edge and returns right after
   // the edge that ends the access phase, so transfers can follow back to back.
   task automatic apb_xfer(input int who, input bit write, input logic [15:0] addr,
