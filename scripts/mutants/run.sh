@@ -36,6 +36,7 @@ bench() {
     unit-regfile)    echo "dv/unit/regfile/cist_regfile_tb.f cist_regfile_tb" ;;
     unit-lib-fetch)  echo "dv/unit/lib_fetch/cist_lib_fetch_tb.f cist_lib_fetch_tb" ;;
     unit-ring-head)  echo "dv/unit/lib_fetch/cist_lib_fetch_tb.f cist_ring_head_tb" ;;
+    unit-wrapper)    echo "dv/unit/wrapper/files.f cist_wrapper_tb" ;;
     *)               return 1 ;;
   esac
 }
