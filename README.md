@@ -110,8 +110,37 @@ point. It counts a pair once per window, while the block streams an image
 with the need mask read before the previous window's passes have arrived, so
 some cores run a snippet they have already passed.
 
+## Verification
+
+The testbench is SystemVerilog with plain classes. Core models replay Spike
+commit logs of the project's own RV64IM snippets and carry four injectable
+faults, a dispatcher model issues seeded jobs, a DRAM model adds latency and
+read errors, and network sinks flag any transfer of a granted core. Golden
+signatures come from the commit logs through the reference model
+(`dv/ref/cist_ref_pkg.sv`), never from the RTL. Every test runs in the
+simulator and in Verilator, on fixed seeds, with the bound checkers on.
+
+| Check | Result | Make target |
+|---|---|---|
+| Unit tests of register file, sequencer with fault manager, library fetch, ring head, cluster tester, core slice and wrapper | pass | `make test` |
+| Top-level tests at one cluster (smoke, pass-through, AXI latency, image errors, resets, aborts, rotation, epochs, faults, wrapper, targets) | pass | `make test` |
+| Fault campaign at 16 clusters: 16 permanent faults (4 of each kind) under 70% load | all 16 quarantined in their first epoch, none in the fault-free run | `make campaign` |
+| Formal proofs (ownership, abort bound, slot accounting, FIFOs, exactly-once recording) | 25 of 25 | `make formal` |
+| Mutants (36 deliberate test bugs, 6 of them in the wrapper) | 33 killed, 1 proved equivalent, 2 waived with reasons | `make mutants` |
+| Murphi models of the claim protocol and the buffer handoff | pass, with every switched-off rule failing as expected | `make model` |
+
+The review record in [doc/design_review.rst](doc/design_review.rst) names the
+test or run that covers each finding.
+
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Layout, equivalence of routed netlists and `make pnr` | not run yet |
+| Layout (`make pnr`), equivalence of routed netlists, gate-level test from X | not run. Timing is from synthesis only |
+| Area above the plan | one cluster with its four cores is about 53,000 cells against the plan's 45,000. The core slice holds two 32-byte line buffers and a registered header copy, and keeping register polarity adds an inverter after every flop |
+| Stochastic model against measurement | the model predicts 99% of pairs after 1.31 M cycles and 1.57 M were measured, because a verdict still on the ring when the next image is chosen lets a core run a snippet it has just passed |
+| Loose cycle limits | the image builder sets 8 x retire count + 4000 cycles, 2.3 to 4.6 times the measured runs, which delays hang detection |
+| Retry queue full | covered only by the reference model's self-test, because at the top level each window adds at most one retry |
+| Two waived mutants | m35 and m36 change synchronizer reset values in the wrapper and were not proved equivalent |
+| Testbench shortcuts | the core model finds its snippet by reading header word 0, and the job-loss test writes into the dispatcher model to replay one trace |
+| Full-size top-level suite | `make test-full` takes about 45 minutes with the checkers on and is not in CI |
