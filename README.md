@@ -118,7 +118,8 @@ faults, a dispatcher model issues seeded jobs, a DRAM model adds latency and
 read errors, and network sinks flag any transfer of a granted core. Golden
 signatures come from the commit logs through the reference model
 (`dv/ref/cist_ref_pkg.sv`), never from the RTL. Every test runs in the
-simulator and in Verilator, on fixed seeds, with the bound checkers on.
+simulator and in Verilator at one cluster, on fixed seeds, with the bound
+checkers on. Full-size runs use the simulator.
 
 | Check | Result | Make target |
 |---|---|---|
