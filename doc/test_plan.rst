@@ -1,0 +1,338 @@
+==============================================
+Caloocan-IST test plan
+==============================================
+
+1 Verification approach
+=======================
+
+Caloocan-IST is verified at two levels. The hardest units have testbenches of
+their own, and the whole block is tested as ``cist_top`` with one cluster.
+Every test is self-checking. Expected values come from the transaction-level
+reference model or from models written from the specification, and golden
+signatures come from Spike commit logs compacted by the reference model. Every
+test runs in the simulator and in Verilator on fixed seeds, with the bound
+checkers of ``dv/chk`` enabled.
+
+Line and branch coverage and the cover points of section 5 are measured in
+Verilator, because the simulator counts no line or branch coverage. The cover
+points are written in ``dv/cov/cist_cover.sv`` and bound to the units.
+
+2 Tests
+=======
+
+The unit tests are listed below.
+
+.. table:: Unit tests
+
+   ===================  ========================================================================
+   Test                 Checks
+   ===================  ========================================================================
+   ``unit-seq-fm``      sequencer and fault manager against stand-ins of the register file,
+                        fetch and ring, with epochs, windows, retries, the log and the pass maps
+   ``unit-cluster``     ring stop, buffer states and bind counts, bank arbitration, scheduling,
+                        verdict classes and quarantine
+   ``unit-core-slice``  isolation, drain, claim and abort, local steering, scratch and compactor
+                        against a core model and a network model
+   ``unit-regfile``     register map, access rules, wait states of the descriptor and pass map,
+                        interrupt causes and the C register header
+   ``unit-lib-fetch``   AXI bursts and credits, CRC-32C, read errors, illegal descriptors and a
+                        manager reset with beats owed
+   ``unit-ring-head``   image framing, need mask, commands and verdict intake
+   ``unit-wrapper``     serial protocol, every instruction, the crossings and both resets
+   ===================  ========================================================================
+
+The top-level tests are listed below. All of them run with one cluster.
+
+.. table:: Top-level tests
+
+   =========================  ========================================================================
+   Test                       Checks
+   =========================  ========================================================================
+   ``t_smoke``                one epoch end to end, reset values and access rules
+   ``t_passthru``             job traffic through pass-through while testing runs
+   ``t_axi_lat``              random library latency, R gaps and network latency
+   ``t_img_errors``           CRC error, read error and illegal descriptors
+   ``t_img_delivery``         a 4 KiB image from the library port to the cluster
+   ``t_image_mid_epoch``      images that go bad in mid-epoch are never blamed on a core
+   ``t_reset_first_cycle``    each reset alone in mid-traffic, and an access right after it
+   ``t_resets``               manager reset in every claim state, and system reset
+   ``t_abort``                job requests at every point of a claim, with two reset pulse widths
+   ``t_abort_corners``        drain traffic, the drain limit and abort corner cases
+   ``t_faults``               one permanent fault of each kind, release and retry
+   ``t_fault_campaign``       permanent faults under job traffic
+   ``t_transient``            a fault on one run passes on retry as TRANSIENT
+   ``t_retry_bad``            a queued retry whose image goes bad is dropped
+   ``t_log_full``             syndrome log overflow, with the oldest entries kept in order
+   ``t_epochs``               epoch open, close, reopen and the pass maps
+   ``t_rotation``             window rotation, buffer binding and need masks
+   ``t_wrapper_flow``         production test through the serial port alone
+   ``t_wrapper_resets``       wrapper and manager resets alone, and their collisions
+   ``t_nowrapper``            the build with ``WRAPPER_EN = 0``
+   =========================  ========================================================================
+
+The target measurements ``t_jobloss``, ``t_coverage`` and ``t_stretch`` run
+for millions of cycles and are left out of the coverage run.
+
+3 Features
+==========
+
+Each feature of the specification is mapped below to the tests that check it
+and to the cover points that show it was exercised. A feature without a cover
+point is measured by line and branch coverage alone.
+
+.. table:: Features
+
+   ============================================  ============  ==================================  ====================================
+   Feature                                       Section       Tests                               Cover points
+   ============================================  ============  ==================================  ====================================
+   register map and access rules                 4             ``unit-regfile``, ``t_smoke``       none
+   descriptor check, fetch and CRC               4.3, 5        ``unit-lib-fetch``,                 ``cg_image.image_outcome``
+                                                               ``t_img_errors``,
+                                                               ``t_image_mid_epoch``
+   bursts under DRAM latency                     5.3           ``unit-lib-fetch``, ``t_axi_lat``,  none
+                                                               ``t_img_delivery``
+   ring framing, commands and slots              10            ``unit-ring-head``,                 ``c_image_end_bad``
+                                                               ``unit-cluster``,
+                                                               ``t_img_delivery``
+   claim handshake and run                       6.1, 6.2      ``unit-core-slice`` and every       ``c_claim_idle`` to
+                                                               top-level test                      ``c_claim_fence``
+   drain of presented traffic                    6.2           ``unit-core-slice``,                ``c_drain_traffic``,
+                                                               ``t_abort_corners``,                ``c_drain_expired``,
+                                                               ``t_passthru``                      ``c_grant_unwanted``
+   abort and the 48-cycle return                 6.4           ``unit-core-slice``, ``t_abort``,   ``c_abort_grant`` to ``c_abort_end``
+                                                               ``t_abort_corners``
+   no transfer of a claimed core on the network  6.3           every top-level test, through the   none
+                                                               network sink
+   local windows and errant accesses             7.1           ``unit-core-slice``, ``t_faults``   ``cg_verdict.verdict_cause.errant``
+   snippet buffer banks and scratch              7.2, 7.3      ``unit-cluster``,                   none
+                                                               ``unit-core-slice``,
+                                                               ``t_rotation``
+   compactor and run end                         8.1 to 8.4    ``unit-core-slice``,                ``cg_verdict.verdict_cause``
+                                                               ``ref-selftest``, ``t_smoke``
+   classification and quarantine                 8.5, 6.5      ``unit-cluster``, ``t_faults``,     ``cg_verdict.verdict_class``,
+                                                               ``t_fault_campaign``,               ``cg_failure``,
+                                                               ``t_transient``                     ``c_quar_by_verdict``,
+                                                                                                   ``c_quar_by_software``,
+                                                                                                   ``c_quar_cleared``,
+                                                                                                   ``c_grant_fence``
+   epoch open and close                          9.1           ``unit-seq-fm``, ``t_epochs``       ``c_close_complete``,
+                                                                                                   ``c_close_deadline``,
+                                                                                                   ``c_close_software``,
+                                                                                                   ``c_ready_closed``
+   windows and rotation                          9.2           ``unit-seq-fm``, ``unit-cluster``,  ``c_rotate_unbound``,
+                                                               ``t_rotation``                      ``c_rotate_bound``,
+                                                                                                   ``c_rotate_bound3``,
+                                                                                                   ``c_rotate_bind``, ``c_stale_guard``
+   retry queue                                   9.3           ``unit-seq-fm``, ``t_faults``,      ``c_retry_queued``,
+                                                               ``t_retry_bad``, ``t_transient``    ``c_retry_full``, ``c_retry_drop``
+   syndrome log                                  9.3           ``unit-seq-fm``, ``t_log_full``     ``c_log_write``, ``c_log_overflow``
+   verdicts of another epoch dropped             9.3           ``unit-seq-fm``                     ``c_stale_verdict``
+   manager reset alone                           3             ``t_resets``,                       ``c_mgr_reset_claimed``,
+                                                               ``t_reset_first_cycle``,            ``c_fetch_mgr_reset``
+                                                               ``unit-lib-fetch``
+   wrapper register access                       12.1 to 12.4  ``unit-wrapper``,                   ``cg_wrapper.wrapper_instruction``,
+                                                               ``t_wrapper_flow``,                 ``c_access_refused``
+                                                               ``t_wrapper_resets``
+   wrapper images and crossing resets            12.5, 12.6    ``unit-wrapper``,                   ``c_push_refused``, ``c_wrap_good``,
+                                                               ``t_wrapper_flow``,                 ``c_wrap_crc_err``, ``c_wrap_cut``
+                                                               ``t_wrapper_resets``
+   build without the wrapper                     12            ``t_nowrapper`` and ``make lint``   none
+   ============================================  ============  ==================================  ====================================
+
+4 Corner cases
+==============
+
+The corner cases named in the requirements and the collisions of section 11
+of the specification are mapped below to their tests and cover points.
+
+.. table:: Corner cases
+
+   ==============================================  ==================================  ========================================
+   Case                                            Tests                               Cover point
+   ==============================================  ==================================  ========================================
+   a job arrives in the cycle a claim is granted   ``t_abort``, ``t_abort_corners``,   ``c_abort_grant``
+                                                   ``unit-core-slice``
+   a window rotates with three cores mid-snippet   ``t_rotation``, ``t_smoke``,        ``c_rotate_bound3``
+                                                   ``unit-cluster``
+   a CRC failure or AXI error on an image          ``t_img_errors``,                   ``cg_image.image_outcome.crc_err``,
+                                                   ``t_image_mid_epoch``               ``cg_image.image_outcome.axi_err``
+   a transient mismatch passes on retry            ``t_transient``, ``unit-cluster``   ``cg_verdict.verdict_class.transient``
+   the manager is reset with cores claimed         ``t_resets``,                       ``c_mgr_reset_claimed``
+                                                   ``t_reset_first_cycle``
+   a job request in the last cycle of RUN          ``t_abort``, ``unit-core-slice``    ``c_abort_run_last``
+   a job request in END                            ``t_abort_corners``, ``t_resets``   ``c_abort_end``
+   a grant after the request lost its reason       ``t_epochs``, ``t_resets``          ``c_grant_unwanted``
+   a bind in the cycle of the rotate command       none yet                            ``c_rotate_bind``
+   a first failure finds the retry queue full      none yet                            ``c_retry_full``
+   a queued retry whose image has gone bad         ``t_retry_bad``, ``t_faults``       ``c_retry_drop``
+   free reports before a rotate comes back         every top-level test                ``c_stale_guard``
+   a drain that outlasts DRAIN_LIMIT               ``t_abort_corners``                 ``c_drain_expired``
+   software and verdict quarantine in one cycle    none yet                            none yet
+   ==============================================  ==================================  ========================================
+
+5 Cover points
+==============
+
+The cover points are listed below by unit. A cover property counts every
+cycle in which it holds, summed over all instances, and every covergroup bin
+and cross cell must be hit.
+
+.. table:: Cover points
+
+   ========================  ======================  ==============================================================
+   Name                      Unit                    Event
+   ========================  ======================  ==============================================================
+   ``c_claim_request``       ``cist_core_iso``       REQUEST is entered, and likewise ``c_claim_drain``,
+                                                     ``c_claim_init``, ``c_claim_run``, ``c_claim_end``,
+                                                     ``c_claim_abort``, ``c_claim_release``, ``c_claim_hold`` and
+                                                     ``c_claim_fence`` for their states
+   ``c_claim_idle``          ``cist_core_iso``       IDLE is reached from RELEASE
+   ``c_abort_grant``         ``cist_core_iso``       abort in the grant cycle
+   ``c_abort_drain``         ``cist_core_iso``       abort in DRAIN, and likewise ``c_abort_init``, ``c_abort_run``
+                                                     and ``c_abort_end``
+   ``c_abort_run_last``      ``cist_core_iso``       abort in the cycle the run completes
+   ``c_grant_unwanted``      ``cist_core_iso``       grant for a core that no longer needs the snippet
+   ``c_grant_fence``         ``cist_core_iso``       grant of a fence claim
+   ``c_drain_traffic``       ``cist_core_iso``       DRAIN with a request held from the grant cycle
+   ``c_drain_expired``       ``cist_core_iso``       the drain limit ends DRAIN
+   ``c_mgr_reset_claimed``   ``cist_core_iso``       a manager reset aborts a core in DRAIN, INIT or RUN
+   ``c_rotate_unbound``      ``cist_cluster_sched``  rotation with no core bound to the active buffer
+   ``c_rotate_bound``        ``cist_cluster_sched``  rotation with at least one core bound
+   ``c_rotate_bound3``       ``cist_cluster_sched``  rotation with three or more cores bound
+   ``c_rotate_bind``         ``cist_cluster_sched``  a bind in the rotate cycle
+   ``c_ready_closed``        ``cist_cluster_sched``  an epoch close frees a ready buffer
+   ``c_image_end_bad``       ``cist_cluster_sched``  a filling buffer receives a bad end marker
+   ``cg_verdict``            ``cist_verdict``        one bin per verdict class and one per cause
+   ``cg_failure``            ``cist_verdict``        FIRST and PERMANENT crossed with MISMATCH, HANG and ERRANT
+   ``c_quar_by_verdict``     ``cist_verdict``        a PERMANENT verdict quarantines the core
+   ``c_quar_by_software``    ``cist_verdict``        QUAR_SET quarantines the core
+   ``c_quar_cleared``        ``cist_verdict``        QUAR_CLR releases a quarantined core
+   ``c_stale_guard``         ``cist_sequencer``      every cluster reports free while a command is still tracked
+   ``c_retry_drop``          ``cist_sequencer``      a queued retry is dropped
+   ``c_close_complete``      ``cist_sequencer``      an epoch closes complete, and likewise ``c_close_deadline``
+                                                     and ``c_close_software``
+   ``c_log_write``           ``cist_fault_mgr``      an entry is written to the syndrome log
+   ``c_log_overflow``        ``cist_fault_mgr``      an entry is lost to a full log
+   ``c_retry_queued``        ``cist_fault_mgr``      a first failure is queued for retry
+   ``c_retry_full``          ``cist_fault_mgr``      the retry queue is full
+   ``c_stale_verdict``       ``cist_fault_mgr``      a verdict of another epoch is dropped
+   ``cg_image``              ``cist_lib_fetch``      one bin per outcome, GOOD, CRC_ERR, AXI_ERR and BAD_DESC
+   ``c_wrap_good``           ``cist_lib_fetch``      a wrapper image ends good, and ``c_wrap_crc_err`` and
+                                                     ``c_wrap_cut`` for a CRC error and a cut
+   ``c_fetch_mgr_reset``     ``cist_lib_fetch``      a manager reset during a library fetch
+   ``cg_wrapper``            ``cist_wrapper_tap``    an update under each instruction and under an unused code
+   ``c_access_refused``      ``cist_wrapper_tap``    a register access is refused while busy
+   ``c_push_refused``        ``cist_wrapper_tap``    an image push is refused
+   ========================  ======================  ==============================================================
+
+6 Coverage measurement
+======================
+
+6.1 Goal and method
+-------------------
+
+The goal is 90% of the lines and 90% of the branches of ``rtl/``, every
+exclusion with a reason, and every cover point of section 5 hit. Testbench,
+checker and macro model code is not instrumented.
+
+``make coverage`` builds the unit tests and the top-level tests of section 2
+with ``--coverage-line --coverage-user`` into ``build/cov``, runs them, merges
+the data with ``verilator_coverage`` and checks the figures with
+``dv/cov/cov_report.py``. It fails through ``scripts/check.sh`` when a build or
+a run fails, when either figure is below 90%, when an exclusion no longer
+matches its source, or when a cover point is not hit. A failed run writes no
+coverage data, so the figures then show what the other runs reached.
+
+The figures are counted per source point and merged over instances,
+parameter sets and runs. A line is covered when a point that spans it was hit,
+as in the lcov view of ``verilator_coverage --write-info``. The branches are
+the arms of every ``if``, every ``?:`` and every case item.
+
+The outputs are listed below.
+
+.. table:: Coverage outputs
+
+   ==================  ============================================================
+   File in build/cov   Contents
+   ==================  ============================================================
+   ``summary.txt``     figures per file and in total, missed cover points,
+                       uncovered lines and branch arms
+   ``holes.txt``       uncovered lines and branch arms alone
+   ``merged.dat``      merged coverage data
+   ``merged.info``     the same in lcov form
+   ``annotated/``      annotated sources
+   ``logs/``           build and run log of every test
+   ==================  ============================================================
+
+6.2 Exclusions
+--------------
+
+Exclusions are kept in ``dv/cov/exclusions.txt``, one record each with a
+reason. A record gives the file and the text of its first line (``from``),
+which can be searched after another line (``after``) and extended to a last
+line (``to``). Every point that starts in that range is dropped, or with
+``arm`` only the points of one kind (``cond_then``, ``cond_else``, ``if``,
+``else`` or ``case``). Records are matched by text rather than line number, so
+they follow the RTL as it changes, and a record whose text is gone fails the
+check. The kinds of exclusion are listed below.
+
+.. table:: Exclusion kinds
+
+   ========================================  ========  ==================================================
+   Kind                                      Records   Reason
+   ========================================  ========  ==================================================
+   elaboration-time functions                2         the CRC-32C matrix is built before time zero
+   default arms of complete state decodes    7         the state registers hold only enum values
+   counter saturation                        1         needs one epoch of 2^32 - 1 cycles
+   inputs outside the interface rules        3         reserved header word, AXI size above the port
+                                                       width, template over 1024 bytes
+   ========================================  ========  ==================================================
+
+7 Results
+=========
+
+The last ``make coverage`` run gave the figures below. Every file not listed
+is at 100% of its lines and branches.
+
+.. table:: Coverage figures
+
+   ==================================  =====================  =====================
+   File                                Lines                  Branches
+   ==================================  =====================  =====================
+   ``rtl/global/cist_sequencer.sv``    307 of 311 (98.7%)     109 of 114 (95.6%)
+   ``rtl/global/cist_lib_wimg.sv``     41 of 44 (93.2%)       22 of 22 (100%)
+   ``rtl/global/cist_lib_fetch.sv``    147 of 149 (98.7%)     67 of 67 (100%)
+   ``rtl/core/cist_core_steer_wr.sv``  76 of 76 (100%)        41 of 42 (97.6%)
+   ``rtl/core/cist_misr.sv``           62 of 62 (100%)        13 of 14 (92.9%)
+   total of ``rtl/``                   1969 of 1978 (99.5%)   894 of 901 (99.2%)
+   ==================================  =====================  =====================
+
+The open holes are listed below with the test that would close each.
+
+.. table:: Coverage holes
+
+   ============================================  ==============================================================
+   Hole                                          Test that would close it
+   ============================================  ==============================================================
+   sequencer waits for the command slot          a software QUAR_SET or SUSPECT_CLR written just before an
+                                                 open, a rotation or a close, so that its command holds the
+                                                 slot in OPEN_CMD, ROTATE or CLOSE_CMD
+   two tracked commands on the ring at once      the same test, with a sequencer command sent while the
+                                                 software command is still on the ring
+   close request seen in SELECT                  ``CTRL.EPOCH_CLOSE`` written while the sequencer picks the
+                                                 next candidate
+   bad image while a close is pending            a close written while a corrupt image is streamed
+   merged partial write denied the scratch RAM   a partial-strobe store to scratch while the same core loads
+                                                 from scratch
+   cycle count saturation in the compactor       a core slice run that hangs at the largest cycle limit of
+                                                 4,194,303 cycles
+   wrapper image cut, ``c_wrap_cut``             ``t_wrapper_resets``, once its assertion failure is fixed
+   ``c_rotate_bind``                             a grant held back until the rotate command reaches the stop
+   ``c_retry_full``                              sixteen snippets with first failures queued before any retry
+                                                 runs
+   software and verdict quarantine in one cycle  a QUAR_SET timed to the cycle of a PERMANENT verdict
+   ============================================  ==============================================================
+
+In that run ``t_wrapper_resets`` failed on the assertion ``a_fill_range`` of
+the asynchronous FIFO checker (55 entries held), so its coverage is not
+counted. Every other run passed.
