@@ -49,8 +49,14 @@ module cist_async_fifo_fv_sva #(
 
   assign fill = int'(pushed_q - popped_q);
 
+  // The two sides may enter reset some cycles apart, so the copy restarts
+  // while either side is in reset and is checked only with both out of it.
+  logic either_reset;
+
+  assign either_reset = !wrst_ni || !rrst_ni;
+
   always_ff @(posedge wclk_i) begin
-    if (!wrst_ni) begin
+    if (either_reset) begin
       pushed_q <= 0;
     end else if (push_i && !full_o) begin
       copy_q[pushed_q%COPY_DEPTH] <= wdata_i;
@@ -59,7 +65,7 @@ module cist_async_fifo_fv_sva #(
   end
 
   always_ff @(posedge rclk_i) begin
-    if (!rrst_ni) begin
+    if (either_reset) begin
       popped_q <= 0;
     end else if (pop_i && !empty_o) begin
       popped_q <= popped_q + 1;
@@ -71,19 +77,19 @@ module cist_async_fifo_fv_sva #(
   // ==========================================================================
 
   a_push_full :
-  assert property (@(posedge wclk_i) disable iff (!wrst_ni) push_i |-> !full_o)
+  assert property (@(posedge wclk_i) disable iff (either_reset) push_i |-> !full_o)
   else $error("%m: push while full");
 
   a_fill_range :
-  assert property (@(posedge wclk_i) disable iff (!wrst_ni) fill >= 0 && fill <= DEPTH)
+  assert property (@(posedge wclk_i) disable iff (either_reset) fill >= 0 && fill <= DEPTH)
   else $error("%m: %0d entries held", fill);
 
   a_not_full :
-  assert property (@(posedge wclk_i) disable iff (!wrst_ni) !full_o |-> fill < DEPTH)
+  assert property (@(posedge wclk_i) disable iff (either_reset) !full_o |-> fill < DEPTH)
   else $error("%m: full flag low with every entry taken");
 
   a_full_seen :
-  assert property (@(posedge wclk_i) disable iff (!wrst_ni) full_o == (PTR_W'(wr_bin_q - to_binary(
+  assert property (@(posedge wclk_i) disable iff (either_reset) full_o == (PTR_W'(wr_bin_q - to_binary(
       rd_gray_at_wr
   )) == PTR_W'(DEPTH)))
   else $error("%m: full flag differs from the read pointer seen");
@@ -93,21 +99,21 @@ module cist_async_fifo_fv_sva #(
   // ==========================================================================
 
   a_pop_empty :
-  assert property (@(posedge rclk_i) disable iff (!rrst_ni) pop_i |-> !empty_o)
+  assert property (@(posedge rclk_i) disable iff (either_reset) pop_i |-> !empty_o)
   else $error("%m: pop while empty");
 
   a_not_empty :
-  assert property (@(posedge rclk_i) disable iff (!rrst_ni) !empty_o |-> fill > 0)
+  assert property (@(posedge rclk_i) disable iff (either_reset) !empty_o |-> fill > 0)
   else $error("%m: empty flag low with nothing held");
 
   a_empty_seen :
-  assert property (@(posedge rclk_i) disable iff (!rrst_ni) empty_o == (to_binary(
+  assert property (@(posedge rclk_i) disable iff (either_reset) empty_o == (to_binary(
       wr_gray_at_rd
   ) == rd_bin_q))
   else $error("%m: empty flag differs from the write pointer seen");
 
   a_order :
-  assert property (@(posedge rclk_i) disable iff (!rrst_ni)
+  assert property (@(posedge rclk_i) disable iff (either_reset)
     pop_i && !empty_o |-> rdata_o == copy_q[popped_q%COPY_DEPTH])
   else $error("%m: popped data differs from the order of pushes");
 
