@@ -23,8 +23,13 @@ help:
 	@echo "make lint      Verilator -Wall and slang on each shipped build"
 	@echo "make test      unit and top-level tests"
 	@echo "make elab      structural check of the whole design"
+	@echo "make test-vl   top-level tests in Verilator"
+	@echo "make coverage  line, branch and cover-point coverage in Verilator"
+	@echo "make formal    formal proofs and their assertions in simulation"
+	@echo "make mutants   the deliberate test bugs of the mutant table"
+	@echo "make synth     full-size synthesis and timing"
 	@echo "make model     Murphi models of the claim protocol and buffer handoff"
-	@echo "make ci        lint, test, elab and the mutants of tested units, with a summary"
+	@echo "make ci        lint, test, elab, mutants, coverage and formal, with a summary"
 
 # ============================================================================
 # Lint
@@ -57,8 +62,9 @@ elab:
 # Tests
 # ============================================================================
 
-UNIT_TESTS :=
-TOP_TESTS  :=
+UNIT_TESTS   :=
+TOP_TESTS    :=
+TOP_TESTS_VL :=
 
 -include dv/unit/unit.mk
 -include dv/ref/ref.mk
@@ -69,7 +75,12 @@ TOP_TESTS  :=
 -include model/model.mk
 -include model/stochastic/stoch.mk
 
+# The one-cluster top-level tests run in Verilator under make coverage, which
+# builds them with coverage and fails on any failed run. test-vl runs them
+# without coverage.
 test: $(UNIT_TESTS) $(TOP_TESTS)
+
+test-vl: $(TOP_TESTS_VL)
 
 # ============================================================================
 # CI
@@ -77,7 +88,7 @@ test: $(UNIT_TESTS) $(TOP_TESTS)
 
 ci:
 	@rm -rf build/results
-	-@$(MAKE) --no-print-directory -k lint test elab mutants
+	-@$(MAKE) --no-print-directory -k lint test elab mutants coverage formal
 	@scripts/summary.sh
 
 clean:

@@ -52,6 +52,7 @@ full-%: images
 delivery: full-t_img_delivery
 	@grep "^delivery:" $(TB_LOGS)/full-t_img_delivery.log
 
-TOP_TESTS += test-top test-top-vl
+TOP_TESTS    += test-top
+TOP_TESTS_VL += test-top-vl
 
 .PHONY: test-top test-top-vl test-full delivery

@@ -47,6 +47,7 @@ abort-full: images
 	  $(SIM_PARAM)NUM_CLUSTERS=16 +lib=$(TB_LIB)
 	@grep -m1 "^abort: worst" $(TB_LOGS)/full-$(CTL_FULL_TEST).log
 
-TOP_TESTS += test-ctl test-ctl-vl
+TOP_TESTS    += test-ctl
+TOP_TESTS_VL += test-ctl-vl
 
 .PHONY: test-ctl test-ctl-vl abort-full

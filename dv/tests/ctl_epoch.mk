@@ -9,7 +9,9 @@ EPOCH_BUILD ?= build/v3b
 # One cluster, in the simulator and in Verilator
 # ============================================================================
 
-test-epoch: $(EPOCH_TESTS:%=epoch-%) $(EPOCH_TESTS:%=epoch-vl-%)
+test-epoch: $(EPOCH_TESTS:%=epoch-%)
+
+test-epoch-vl: $(EPOCH_TESTS:%=epoch-vl-%)
 
 epoch-%: images
 	@$(CHECK) $@ $(SIM_RUN) $(TB_FILES) dv/tests/$*.sv $(SIM_TOP) $* $(SIM_SEED) 1 \
@@ -25,7 +27,9 @@ epoch-vl-%: images
 # Two clusters, for the cases that need a second stop on the ring
 # ============================================================================
 
-test-epoch2: epoch2-t_rotation epoch2-vl-t_rotation
+test-epoch2: epoch2-t_rotation
+
+test-epoch2-vl: epoch2-vl-t_rotation
 
 epoch2-%: images
 	@$(CHECK) $@ $(SIM_RUN) $(TB_FILES) dv/tests/$*.sv $(SIM_TOP) $* $(SIM_SEED) 1 \
@@ -37,6 +41,7 @@ epoch2-vl-%: images
 	  -GNUM_CLUSTERS=2 -Mdir $(EPOCH_BUILD)/vl2/$* -o sim && \
 	  $(EPOCH_BUILD)/vl2/$*/sim +lib=$(TB_LIB)'
 
-TOP_TESTS += test-epoch test-epoch2
+TOP_TESTS    += test-epoch test-epoch2
+TOP_TESTS_VL += test-epoch-vl test-epoch2-vl
 
 .PHONY: test-epoch test-epoch2

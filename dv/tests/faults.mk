@@ -35,7 +35,8 @@ test-faults: $(FAULT_TESTS:%=faults-%) faults-free
 
 test-faults-vl: $(FAULT_TESTS:%=faults-vl-%) faults-vl-free
 
-TOP_TESTS += test-faults test-faults-vl
+TOP_TESTS    += test-faults
+TOP_TESTS_VL += test-faults-vl
 
 # ============================================================================
 # Campaign at full size, with its table

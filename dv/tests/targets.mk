@@ -28,7 +28,8 @@ sys-vl-%: images-cov
 	@$(CHECK) $@ bash -c '$(TB_VLT) $(TB_FILES) dv/tests/$*.sv --top-module $* \
 	  -GNUM_CLUSTERS=1 -Mdir $(SYS_DIR)/vl1/$* -o sim && $(SYS_DIR)/vl1/$*/sim +lib=$(SYS_LIB) $(SYS_ARGS_$*)'
 
-TOP_TESTS += test-sys test-sys-vl
+TOP_TESTS    += test-sys
+TOP_TESTS_VL += test-sys-vl
 
 # ============================================================================
 # Full size, sixteen clusters, each printing its figure

@@ -10,7 +10,9 @@ WRAPPER_VL    := $(WRAPPER_TESTS:%=wrapper-vl-%)
 # One cluster, in the simulator and in Verilator
 # ============================================================================
 
-test-wrapper: $(WRAPPER_SIM) $(WRAPPER_VL)
+test-wrapper: $(WRAPPER_SIM)
+
+test-wrapper-vl: $(WRAPPER_VL)
 
 $(WRAPPER_SIM): wrapper-%: images
 	@$(CHECK) $@ $(SIM_RUN) $(TB_FILES) dv/tests/$*.sv $(SIM_TOP) $* $(SIM_SEED) 1 \
@@ -21,6 +23,7 @@ $(WRAPPER_VL): wrapper-vl-%: images
 	@$(CHECK) $@ bash -c '$(TB_VLT) $(TB_FILES) dv/tests/$*.sv --top-module $* \
 	  -GNUM_CLUSTERS=1 -Mdir $(TB_BUILD)/vl1/$* -o sim && $(TB_BUILD)/vl1/$*/sim +lib=$(TB_LIB)'
 
-TOP_TESTS += test-wrapper
+TOP_TESTS    += test-wrapper
+TOP_TESTS_VL += test-wrapper-vl
 
 .PHONY: test-wrapper $(WRAPPER_SIM) $(WRAPPER_VL)
