@@ -130,6 +130,21 @@ checkers on. Full-size runs use the simulator.
 | Mutants (36 deliberate test bugs, 6 of them in the wrapper) | 33 killed, 1 proved equivalent, 2 waived with reasons | `make mutants` |
 | Murphi models of the claim protocol and the buffer handoff | pass, with every switched-off rule failing as expected | `make model` |
 
+The fault campaign injects a permanent fault of each kind into four cores
+on different clusters under 70% job load (`make campaign`, 16 clusters). The
+table gives the cycles from the epoch open to the quarantine. "Runs passed"
+counts passing runs of the faulty core before its quarantine, on snippets that
+do not exercise the fault (the errant store on a snippet without stores).
+
+| Fault | Cores | First failure and quarantine | Cycles to quarantine | Runs passed first |
+|---|---|---|---|---|
+| stuck write-back bit | 0, 17, 34, 51 | epoch 1 | 28,441 to 40,991 | 0 |
+| wrong branch target | 4, 21, 38, 55 | epoch 1 | 28,584 to 103,427 | 0 |
+| hang | 8, 25, 42, 59 | epoch 1 | 74,570 to 280,094 | 0 |
+| errant store | 12, 29, 46, 63 | epoch 1 | 22,515 to 68,517 | 1 each |
+
+The fault-free run on the same seed logged and quarantined nothing.
+
 The review record in [doc/design_review.rst](doc/design_review.rst) names the
 test or run that covers each finding.
 
