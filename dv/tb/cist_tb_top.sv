@@ -5,7 +5,8 @@
 module cist_tb_top
   import cist_tb_pkg::*;
 #(
-    parameter int unsigned NUM_CLUSTERS = 1
+    parameter int unsigned NUM_CLUSTERS = 1,
+    parameter bit          WRAPPER_EN   = 1'b0
 ) ();
 
   localparam int unsigned NUM_CORES = CORES_PER_CLUSTER * NUM_CLUSTERS;
@@ -65,7 +66,20 @@ module cist_tb_top
   wire  [NUM_CORES-1:0][ 1:0]       core_ret_wen;
   wire  [NUM_CORES-1:0][ 1:0][63:0] core_ret_data;
 
-  logic                             wso;
+  // --------------------------------------------------------------------------
+  // Wrapper pins, idle with the wrapper in reset
+  // --------------------------------------------------------------------------
+  logic                             wrck = 1'b0;
+  logic                             wrst_n = 1'b0;
+  logic                             wsi = 1'b0;
+  logic                             wr_select_wir = 1'b0;
+  logic                             wr_capture = 1'b0;
+  logic                             wr_shift = 1'b0;
+  logic                             wr_update = 1'b0;
+  wire                              wso;
+
+  // Claim requests are kept from the dispatcher while set
+  bit                               claims_held = 1'b0;
 
   // --------------------------------------------------------------------------
   // Core AXI ports, both sides
@@ -193,7 +207,7 @@ module cist_tb_top
   /* verilator lint_off WIDTHTRUNC */
   cist_top #(
       .NUM_CLUSTERS(NUM_CLUSTERS),
-      .WRAPPER_EN  (1'b0)
+      .WRAPPER_EN  (WRAPPER_EN)
   ) dut (
       .clk_i(clk),
       .sys_rst_ni(sys_rst_n),
@@ -339,14 +353,14 @@ module cist_tb_top
       .net_d_b_resp_i(net_d_b_resp),
       .net_d_b_valid_i(net_d_b_valid),
       .net_d_b_ready_o(net_d_b_ready),
-      .wrck_i(1'b0),
-      .wrst_ni(1'b0),
-      .wsi_i(1'b0),
+      .wrck_i(wrck),
+      .wrst_ni(wrst_n),
+      .wsi_i(wsi),
       .wso_o(wso),
-      .wr_select_wir_i(1'b0),
-      .wr_capture_i(1'b0),
-      .wr_shift_i(1'b0),
-      .wr_update_i(1'b0)
+      .wr_select_wir_i(wr_select_wir),
+      .wr_capture_i(wr_capture),
+      .wr_shift_i(wr_shift),
+      .wr_update_i(wr_update)
   );
   /* verilator lint_on WIDTHTRUNC */
   /* verilator lint_on WIDTHEXPAND */
@@ -397,7 +411,7 @@ module cist_tb_top
       .clk_i(clk),
       .sys_rst_ni(sys_rst_n),
       .mgr_rst_ni(mgr_rst_n),
-      .claim_req_i(disp_claim_req),
+      .claim_req_i(disp_claim_req & ~{NUM_CORES{claims_held}}),
       .eligible_i(disp_eligible),
       .core_rst_ni(core_rst_n),
       .test_boot_i(core_test_boot),

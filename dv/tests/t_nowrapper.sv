@@ -10,60 +10,42 @@ module t_nowrapper #(
   localparam real WRCK_HALF = 18.5;
   localparam logic [31:0] CTRL_IMG_SRC = 32'h10;
 
-  // The testbench builds the design with WRAPPER_EN = 0 and ties the wrapper
-  // inputs low. They are forced here, so that the absent wrapper sees a
-  // running serial port.
+  // The design is built without the wrapper, and the serial pins are still
+  // driven to show that nothing behind them answers.
   cist_tb_top #(.NUM_CLUSTERS(NUM_CLUSTERS)) tb ();
 
-  logic wrck = 1'b0;
-  logic wrst_n = 1'b0;
-  logic wsi = 1'b0;
-  logic select_wir = 1'b0;
-  logic capture = 1'b0;
-  logic shift = 1'b0;
-  logic update = 1'b0;
-  bit   serial_running = 1'b1;
+  bit serial_running = 1'b1;
 
-  always #(WRCK_HALF) wrck = ~wrck;
+  always #(WRCK_HALF) tb.wrck = ~tb.wrck;
 
-  initial begin
-    force tb.dut.wrck_i = wrck;
-    force tb.dut.wrst_ni = wrst_n;
-    force tb.dut.wsi_i = wsi;
-    force tb.dut.wr_select_wir_i = select_wir;
-    force tb.dut.wr_capture_i = capture;
-    force tb.dut.wr_shift_i = shift;
-    force tb.dut.wr_update_i = update;
-  end
-
-  always @(negedge wrck) if (tb.wso) tb_error("WSO high without the wrapper");
+  always @(negedge tb.wrck) if (tb.wso) tb_error("WSO high without the wrapper");
 
   // --------------------------------------------------------------------------
   // Serial traffic
   // --------------------------------------------------------------------------
   task automatic scan(bit wir, int unsigned length, logic [65:0] data_in);
-    @(negedge wrck);
-    select_wir = wir;
-    capture    = 1'b1;
-    @(negedge wrck);
-    capture = 1'b0;
-    shift   = 1'b1;
+    @(negedge tb.wrck);
+    tb.wr_select_wir = wir;
+    tb.wr_capture    = 1'b1;
+    @(negedge tb.wrck);
+    tb.wr_capture = 1'b0;
+    tb.wr_shift   = 1'b1;
     for (int unsigned i = 0; i < length; i++) begin
-      wsi = data_in[i];
-      @(negedge wrck);
+      tb.wsi = data_in[i];
+      @(negedge tb.wrck);
     end
-    shift  = 1'b0;
-    update = 1'b1;
-    @(negedge wrck);
-    update     = 1'b0;
-    select_wir = 1'b0;
+    tb.wr_shift  = 1'b0;
+    tb.wr_update = 1'b1;
+    @(negedge tb.wrck);
+    tb.wr_update     = 1'b0;
+    tb.wr_select_wir = 1'b0;
   endtask
 
   // Register writes and image pushes as a tester would send them
   task automatic serial_traffic();
-    wrst_n = 1'b0;
-    repeat (6) @(negedge wrck);
-    wrst_n = 1'b1;
+    tb.wrst_n = 1'b0;
+    repeat (6) @(negedge tb.wrck);
+    tb.wrst_n = 1'b1;
     while (serial_running) begin
       scan(1'b1, 4, 66'h1);
       scan(1'b0, 52, {17'd0, 1'b1, REG_WINDOW_LEN, 32'd777});

@@ -47,311 +47,24 @@ module t_wrapper_flow #(
   localparam int unsigned ACCESS_REFUSED = 51;
 
   // ==========================================================================
-  // Design and its surroundings
+  // Testbench with the wrapper
   // ==========================================================================
-  // Nets carry the names of the ports they connect to, so that the design is
-  // connected with .* and only the library ID is named.
-  logic                             clk_i = 1'b0;
-  logic                             sys_rst_ni = 1'b0;
-  logic                             mgr_rst_ni = 1'b0;
-
-  // --------------------------------------------------------------------------
-  // APB and library port, both idle
-  // --------------------------------------------------------------------------
-  logic                             apb_psel_i = 1'b0;
-  logic                             apb_penable_i = 1'b0;
-  logic                             apb_pwrite_i = 1'b0;
-  logic [         15:0]             apb_paddr_i = '0;
-  logic [         31:0]             apb_pwdata_i = '0;
-  logic [          3:0]             apb_pstrb_i = '0;
-  logic [          2:0]             apb_pprot_i = '0;
-  logic                             apb_pready_o;
-  logic [         31:0]             apb_prdata_o;
-  logic                             apb_pslverr_o;
-  logic                             irq_o;
-
-  logic [         39:0]             lib_ar_addr_o;
-  logic [          7:0]             lib_ar_len_o;
-  logic [          2:0]             lib_ar_size_o;
-  logic [          1:0]             lib_ar_burst_o;
-  logic                             lib_ar_lock_o;
-  logic [          3:0]             lib_ar_cache_o;
-  logic [          2:0]             lib_ar_prot_o;
-  logic                             lib_ar_valid_o;
-  logic                             lib_ar_ready_i = 1'b0;
-  logic [        127:0]             lib_r_data_i = '0;
-  logic [          1:0]             lib_r_resp_i = '0;
-  logic                             lib_r_last_i = 1'b0;
-  logic                             lib_r_valid_i = 1'b0;
-  logic                             lib_r_ready_o;
-
-  // --------------------------------------------------------------------------
-  // Dispatcher and cores
-  // --------------------------------------------------------------------------
-  logic [NUM_CORES-1:0]             disp_claim_req_o;
-  logic [NUM_CORES-1:0]             disp_claim_gnt_i;
-  logic [NUM_CORES-1:0]             disp_job_req_i;
-  logic [NUM_CORES-1:0]             disp_eligible_o;
-  logic [NUM_CORES-1:0]             dispatcher_job_req;
-  logic [NUM_CORES-1:0]             job_active;
-  wire  [NUM_CORES-1:0]             last_retire;
-  wire  [NUM_CORES-1:0]             under_test;
-
-  logic [NUM_CORES-1:0]             core_rst_no;
-  logic [NUM_CORES-1:0]             core_test_boot_o;
-  logic [NUM_CORES-1:0][39:0]       core_boot_addr_o;
-  wire  [NUM_CORES-1:0][ 1:0]       core_ret_valid_i;
-  wire  [NUM_CORES-1:0][ 1:0][63:0] core_ret_pc_i;
-  wire  [NUM_CORES-1:0][ 1:0][ 4:0] core_ret_rd_i;
-  wire  [NUM_CORES-1:0][ 1:0]       core_ret_wen_i;
-  wire  [NUM_CORES-1:0][ 1:0][63:0] core_ret_data_i;
-
-  // --------------------------------------------------------------------------
-  // Core ports, core side
-  // --------------------------------------------------------------------------
-  wire  [NUM_CORES-1:0][ 3:0]       core_i_ar_id_i;
-  wire  [NUM_CORES-1:0][39:0]       core_i_ar_addr_i;
-  wire  [NUM_CORES-1:0][ 7:0]       core_i_ar_len_i;
-  wire  [NUM_CORES-1:0][ 2:0]       core_i_ar_size_i;
-  wire  [NUM_CORES-1:0][ 1:0]       core_i_ar_burst_i;
-  wire  [NUM_CORES-1:0]             core_i_ar_lock_i;
-  wire  [NUM_CORES-1:0][ 3:0]       core_i_ar_cache_i;
-  wire  [NUM_CORES-1:0][ 2:0]       core_i_ar_prot_i;
-  wire  [NUM_CORES-1:0]             core_i_ar_valid_i;
-  wire  [NUM_CORES-1:0]             core_i_ar_ready_o;
-  wire  [NUM_CORES-1:0][ 3:0]       core_i_r_id_o;
-  wire  [NUM_CORES-1:0][63:0]       core_i_r_data_o;
-  wire  [NUM_CORES-1:0][ 1:0]       core_i_r_resp_o;
-  wire  [NUM_CORES-1:0]             core_i_r_last_o;
-  wire  [NUM_CORES-1:0]             core_i_r_valid_o;
-  wire  [NUM_CORES-1:0]             core_i_r_ready_i;
-  wire  [NUM_CORES-1:0][ 3:0]       core_d_ar_id_i;
-  wire  [NUM_CORES-1:0][39:0]       core_d_ar_addr_i;
-  wire  [NUM_CORES-1:0][ 7:0]       core_d_ar_len_i;
-  wire  [NUM_CORES-1:0][ 2:0]       core_d_ar_size_i;
-  wire  [NUM_CORES-1:0][ 1:0]       core_d_ar_burst_i;
-  wire  [NUM_CORES-1:0]             core_d_ar_lock_i;
-  wire  [NUM_CORES-1:0][ 3:0]       core_d_ar_cache_i;
-  wire  [NUM_CORES-1:0][ 2:0]       core_d_ar_prot_i;
-  wire  [NUM_CORES-1:0]             core_d_ar_valid_i;
-  wire  [NUM_CORES-1:0]             core_d_ar_ready_o;
-  wire  [NUM_CORES-1:0][ 3:0]       core_d_r_id_o;
-  wire  [NUM_CORES-1:0][63:0]       core_d_r_data_o;
-  wire  [NUM_CORES-1:0][ 1:0]       core_d_r_resp_o;
-  wire  [NUM_CORES-1:0]             core_d_r_last_o;
-  wire  [NUM_CORES-1:0]             core_d_r_valid_o;
-  wire  [NUM_CORES-1:0]             core_d_r_ready_i;
-  wire  [NUM_CORES-1:0][ 3:0]       core_d_aw_id_i;
-  wire  [NUM_CORES-1:0][39:0]       core_d_aw_addr_i;
-  wire  [NUM_CORES-1:0][ 7:0]       core_d_aw_len_i;
-  wire  [NUM_CORES-1:0][ 2:0]       core_d_aw_size_i;
-  wire  [NUM_CORES-1:0][ 1:0]       core_d_aw_burst_i;
-  wire  [NUM_CORES-1:0]             core_d_aw_lock_i;
-  wire  [NUM_CORES-1:0][ 3:0]       core_d_aw_cache_i;
-  wire  [NUM_CORES-1:0][ 2:0]       core_d_aw_prot_i;
-  wire  [NUM_CORES-1:0]             core_d_aw_valid_i;
-  wire  [NUM_CORES-1:0]             core_d_aw_ready_o;
-  wire  [NUM_CORES-1:0][63:0]       core_d_w_data_i;
-  wire  [NUM_CORES-1:0][ 7:0]       core_d_w_strb_i;
-  wire  [NUM_CORES-1:0]             core_d_w_last_i;
-  wire  [NUM_CORES-1:0]             core_d_w_valid_i;
-  wire  [NUM_CORES-1:0]             core_d_w_ready_o;
-  wire  [NUM_CORES-1:0][ 3:0]       core_d_b_id_o;
-  wire  [NUM_CORES-1:0][ 1:0]       core_d_b_resp_o;
-  wire  [NUM_CORES-1:0]             core_d_b_valid_o;
-  wire  [NUM_CORES-1:0]             core_d_b_ready_i;
-
-  // --------------------------------------------------------------------------
-  // Core ports, network side, never answering
-  // --------------------------------------------------------------------------
-  logic [NUM_CORES-1:0][ 3:0]       net_i_ar_id_o;
-  logic [NUM_CORES-1:0][39:0]       net_i_ar_addr_o;
-  logic [NUM_CORES-1:0][ 7:0]       net_i_ar_len_o;
-  logic [NUM_CORES-1:0][ 2:0]       net_i_ar_size_o;
-  logic [NUM_CORES-1:0][ 1:0]       net_i_ar_burst_o;
-  logic [NUM_CORES-1:0]             net_i_ar_lock_o;
-  logic [NUM_CORES-1:0][ 3:0]       net_i_ar_cache_o;
-  logic [NUM_CORES-1:0][ 2:0]       net_i_ar_prot_o;
-  logic [NUM_CORES-1:0]             net_i_ar_valid_o;
-  logic [NUM_CORES-1:0]             net_i_ar_ready_i = '0;
-  logic [NUM_CORES-1:0][ 3:0]       net_i_r_id_i = '0;
-  logic [NUM_CORES-1:0][63:0]       net_i_r_data_i = '0;
-  logic [NUM_CORES-1:0][ 1:0]       net_i_r_resp_i = '0;
-  logic [NUM_CORES-1:0]             net_i_r_last_i = '0;
-  logic [NUM_CORES-1:0]             net_i_r_valid_i = '0;
-  logic [NUM_CORES-1:0]             net_i_r_ready_o;
-  logic [NUM_CORES-1:0][ 3:0]       net_d_ar_id_o;
-  logic [NUM_CORES-1:0][39:0]       net_d_ar_addr_o;
-  logic [NUM_CORES-1:0][ 7:0]       net_d_ar_len_o;
-  logic [NUM_CORES-1:0][ 2:0]       net_d_ar_size_o;
-  logic [NUM_CORES-1:0][ 1:0]       net_d_ar_burst_o;
-  logic [NUM_CORES-1:0]             net_d_ar_lock_o;
-  logic [NUM_CORES-1:0][ 3:0]       net_d_ar_cache_o;
-  logic [NUM_CORES-1:0][ 2:0]       net_d_ar_prot_o;
-  logic [NUM_CORES-1:0]             net_d_ar_valid_o;
-  logic [NUM_CORES-1:0]             net_d_ar_ready_i = '0;
-  logic [NUM_CORES-1:0][ 3:0]       net_d_r_id_i = '0;
-  logic [NUM_CORES-1:0][63:0]       net_d_r_data_i = '0;
-  logic [NUM_CORES-1:0][ 1:0]       net_d_r_resp_i = '0;
-  logic [NUM_CORES-1:0]             net_d_r_last_i = '0;
-  logic [NUM_CORES-1:0]             net_d_r_valid_i = '0;
-  logic [NUM_CORES-1:0]             net_d_r_ready_o;
-  logic [NUM_CORES-1:0][ 3:0]       net_d_aw_id_o;
-  logic [NUM_CORES-1:0][39:0]       net_d_aw_addr_o;
-  logic [NUM_CORES-1:0][ 7:0]       net_d_aw_len_o;
-  logic [NUM_CORES-1:0][ 2:0]       net_d_aw_size_o;
-  logic [NUM_CORES-1:0][ 1:0]       net_d_aw_burst_o;
-  logic [NUM_CORES-1:0]             net_d_aw_lock_o;
-  logic [NUM_CORES-1:0][ 3:0]       net_d_aw_cache_o;
-  logic [NUM_CORES-1:0][ 2:0]       net_d_aw_prot_o;
-  logic [NUM_CORES-1:0]             net_d_aw_valid_o;
-  logic [NUM_CORES-1:0]             net_d_aw_ready_i = '0;
-  logic [NUM_CORES-1:0][63:0]       net_d_w_data_o;
-  logic [NUM_CORES-1:0][ 7:0]       net_d_w_strb_o;
-  logic [NUM_CORES-1:0]             net_d_w_last_o;
-  logic [NUM_CORES-1:0]             net_d_w_valid_o;
-  logic [NUM_CORES-1:0]             net_d_w_ready_i = '0;
-  logic [NUM_CORES-1:0][ 3:0]       net_d_b_id_i = '0;
-  logic [NUM_CORES-1:0][ 1:0]       net_d_b_resp_i = '0;
-  logic [NUM_CORES-1:0]             net_d_b_valid_i = '0;
-  logic [NUM_CORES-1:0]             net_d_b_ready_o;
-
-  // --------------------------------------------------------------------------
-  // Wrapper pins
-  // --------------------------------------------------------------------------
-  logic                             wrck_i = 1'b0;
-  logic                             wrst_ni = 1'b0;
-  logic                             wsi_i = 1'b0;
-  logic                             wso_o;
-  logic                             wr_select_wir_i = 1'b0;
-  logic                             wr_capture_i = 1'b0;
-  logic                             wr_shift_i = 1'b0;
-  logic                             wr_update_i = 1'b0;
-
-  always #1 clk_i = ~clk_i;
-  always #(WRCK_HALF) wrck_i = ~wrck_i;
-  always @(negedge clk_i) cycle++;
-
-  cist_top #(
+  cist_tb_top #(
       .NUM_CLUSTERS(NUM_CLUSTERS),
       .WRAPPER_EN  (1'b1)
-  ) dut (
-      .lib_ar_id_o(),
-      .lib_r_id_i ('0),
-      .*
-  );
+  ) tb ();
 
-  assign disp_job_req_i = dispatcher_job_req | last_retire;
-
-  cist_tb_dispatcher #(
-      .NUM_CORES(NUM_CORES)
-  ) disp (
-      .clk_i(clk_i),
-      .sys_rst_ni(sys_rst_ni),
-      .mgr_rst_ni(mgr_rst_ni),
-      .claim_req_i(disp_claim_req_o),
-      .eligible_i(disp_eligible_o),
-      .core_rst_ni(core_rst_no),
-      .test_boot_i(core_test_boot_o),
-      .inject_i(last_retire),
-      .job_req_i(disp_job_req_i),
-      .claim_gnt_o(disp_claim_gnt_i),
-      .job_req_o(dispatcher_job_req),
-      .job_active_o(job_active)
-  );
-
-  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
-    cist_tb_axi_if core_i ();
-    cist_tb_axi_if core_d ();
-
-    // Instruction port
-    assign core_i_ar_id_i[c]    = core_i.ar_id;
-    assign core_i_ar_addr_i[c]  = core_i.ar_addr;
-    assign core_i_ar_len_i[c]   = core_i.ar_len;
-    assign core_i_ar_size_i[c]  = core_i.ar_size;
-    assign core_i_ar_burst_i[c] = core_i.ar_burst;
-    assign core_i_ar_lock_i[c]  = core_i.ar_lock;
-    assign core_i_ar_cache_i[c] = core_i.ar_cache;
-    assign core_i_ar_prot_i[c]  = core_i.ar_prot;
-    assign core_i_ar_valid_i[c] = core_i.ar_valid;
-    assign core_i.ar_ready      = core_i_ar_ready_o[c];
-    assign core_i.r_id          = core_i_r_id_o[c];
-    assign core_i.r_data        = core_i_r_data_o[c];
-    assign core_i.r_resp        = core_i_r_resp_o[c];
-    assign core_i.r_last        = core_i_r_last_o[c];
-    assign core_i.r_valid       = core_i_r_valid_o[c];
-    assign core_i_r_ready_i[c]  = core_i.r_ready;
-
-    // Data port
-    assign core_d_ar_id_i[c]    = core_d.ar_id;
-    assign core_d_ar_addr_i[c]  = core_d.ar_addr;
-    assign core_d_ar_len_i[c]   = core_d.ar_len;
-    assign core_d_ar_size_i[c]  = core_d.ar_size;
-    assign core_d_ar_burst_i[c] = core_d.ar_burst;
-    assign core_d_ar_lock_i[c]  = core_d.ar_lock;
-    assign core_d_ar_cache_i[c] = core_d.ar_cache;
-    assign core_d_ar_prot_i[c]  = core_d.ar_prot;
-    assign core_d_ar_valid_i[c] = core_d.ar_valid;
-    assign core_d.ar_ready      = core_d_ar_ready_o[c];
-    assign core_d.r_id          = core_d_r_id_o[c];
-    assign core_d.r_data        = core_d_r_data_o[c];
-    assign core_d.r_resp        = core_d_r_resp_o[c];
-    assign core_d.r_last        = core_d_r_last_o[c];
-    assign core_d.r_valid       = core_d_r_valid_o[c];
-    assign core_d_r_ready_i[c]  = core_d.r_ready;
-    assign core_d_aw_id_i[c]    = core_d.aw_id;
-    assign core_d_aw_addr_i[c]  = core_d.aw_addr;
-    assign core_d_aw_len_i[c]   = core_d.aw_len;
-    assign core_d_aw_size_i[c]  = core_d.aw_size;
-    assign core_d_aw_burst_i[c] = core_d.aw_burst;
-    assign core_d_aw_lock_i[c]  = core_d.aw_lock;
-    assign core_d_aw_cache_i[c] = core_d.aw_cache;
-    assign core_d_aw_prot_i[c]  = core_d.aw_prot;
-    assign core_d_aw_valid_i[c] = core_d.aw_valid;
-    assign core_d.aw_ready      = core_d_aw_ready_o[c];
-    assign core_d_w_data_i[c]   = core_d.w_data;
-    assign core_d_w_strb_i[c]   = core_d.w_strb;
-    assign core_d_w_last_i[c]   = core_d.w_last;
-    assign core_d_w_valid_i[c]  = core_d.w_valid;
-    assign core_d.w_ready       = core_d_w_ready_o[c];
-    assign core_d.b_id          = core_d_b_id_o[c];
-    assign core_d.b_resp        = core_d_b_resp_o[c];
-    assign core_d.b_valid       = core_d_b_valid_o[c];
-    assign core_d_b_ready_i[c]  = core_d.b_ready;
-
-    cist_tb_core #(
-        .CORE(c)
-    ) core (
-        .clk_i(clk_i),
-        .sys_rst_ni(sys_rst_ni),
-        .mgr_rst_ni(mgr_rst_ni),
-        .rst_ni(core_rst_no[c]),
-        .test_boot_i(core_test_boot_o[c]),
-        .boot_addr_i(core_boot_addr_o[c]),
-        .ret_valid_o(core_ret_valid_i[c]),
-        .ret_pc_o(core_ret_pc_i[c]),
-        .ret_rd_o(core_ret_rd_i[c]),
-        .ret_wen_o(core_ret_wen_i[c]),
-        .ret_data_o(core_ret_data_i[c]),
-        .claim_req_i(disp_claim_req_o[c]),
-        .claim_gnt_i(disp_claim_gnt_i[c]),
-        .job_req_i(disp_job_req_i[c]),
-        .eligible_i(disp_eligible_o[c]),
-        .job_active_i(job_active[c]),
-        .last_retire_o(last_retire[c]),
-        .under_test_o(under_test[c]),
-        .ibus(core_i),
-        .dbus(core_d)
-    );
-  end
+  always #(WRCK_HALF) tb.wrck = ~tb.wrck;
 
   // --------------------------------------------------------------------------
   // Ports that must stay quiet without a host, DRAM or jobs
   // --------------------------------------------------------------------------
-  always @(posedge clk_i) begin
-    if (sys_rst_ni && lib_ar_valid_o) tb_error($sformatf("library AR %h issued", lib_ar_addr_o));
-    if (sys_rst_ni && (net_i_ar_valid_o | net_d_ar_valid_o | net_d_aw_valid_o | net_d_w_valid_o) !=
-        '0)
+  always @(posedge tb.clk) begin
+    if (tb.apb_psel) tb_error($sformatf("APB transfer to %h with no host", tb.apb_paddr));
+    if (tb.sys_rst_n && tb.lib_ar_valid)
+      tb_error($sformatf("library AR %h issued", tb.lib_ar_addr));
+    if (tb.sys_rst_n &&
+        (tb.net_i_ar_valid | tb.net_d_ar_valid | tb.net_d_aw_valid | tb.net_d_w_valid) != '0)
       tb_error("request on a network port with no job running");
   end
 
@@ -365,23 +78,23 @@ module t_wrapper_flow #(
   task automatic scan(input bit wir, input int unsigned length, input logic [65:0] data_in,
                       output logic [65:0] data_out, input bit update = 1'b1);
     data_out = '0;
-    @(negedge wrck_i);
-    wr_select_wir_i = wir;
-    wr_capture_i    = 1'b1;
-    @(negedge wrck_i);
-    wr_capture_i = 1'b0;
-    wr_shift_i   = 1'b1;
+    @(negedge tb.wrck);
+    tb.wr_select_wir = wir;
+    tb.wr_capture    = 1'b1;
+    @(negedge tb.wrck);
+    tb.wr_capture = 1'b0;
+    tb.wr_shift   = 1'b1;
     for (int unsigned i = 0; i < length; i++) begin
-      data_out[i] = wso_o;
-      wsi_i       = data_in[i];
-      @(negedge wrck_i);
+      data_out[i] = tb.wso;
+      tb.wsi      = data_in[i];
+      @(negedge tb.wrck);
     end
-    wr_shift_i  = 1'b0;
-    wr_update_i = update;
-    @(negedge wrck_i);
-    wr_update_i     = 1'b0;
-    wr_select_wir_i = 1'b0;
-    wsi_i           = 1'b0;
+    tb.wr_shift  = 1'b0;
+    tb.wr_update = update;
+    @(negedge tb.wrck);
+    tb.wr_update     = 1'b0;
+    tb.wr_select_wir = 1'b0;
+    tb.wsi           = 1'b0;
   endtask
 
   task automatic set_instruction(logic [3:0] code);
@@ -474,12 +187,12 @@ module t_wrapper_flow #(
     refusals = 0;
     set_instruction(WIR_IMG_PUSH);
     forever begin
-      @(negedge wrck_i);
-      wr_capture_i = 1'b1;
-      @(negedge wrck_i);
-      wr_capture_i = 1'b0;
+      @(negedge tb.wrck);
+      tb.wr_capture = 1'b1;
+      @(negedge tb.wrck);
+      tb.wr_capture = 1'b0;
       if (in_flight) begin
-        if (wso_o) position++;
+        if (tb.wso) position++;
         else refusals++;
       end
       if (position == total || refusals > REFUSAL_LIMIT || (stop_on_refusal && refusals > 0)) break;
@@ -490,19 +203,19 @@ module t_wrapper_flow #(
         for (int i = 7; i >= 0; i--) word = {word[55:0], image[8*(position-1)+i]};
         token = {2'd1, word};
       end
-      wr_shift_i = 1'b1;
+      tb.wr_shift = 1'b1;
       for (int unsigned i = 0; i < 66; i++) begin
-        captured[i] = wso_o;
-        wsi_i       = token[i];
-        @(negedge wrck_i);
+        captured[i] = tb.wso;
+        tb.wsi      = token[i];
+        @(negedge tb.wrck);
       end
       tb_check((captured & PUSH_MGR_RESET) == '0, "MGR_RESET set during an image push");
-      wr_shift_i  = 1'b0;
-      wr_update_i = 1'b1;
-      @(negedge wrck_i);
-      wr_update_i = 1'b0;
-      wsi_i       = 1'b0;
-      in_flight   = 1'b1;
+      tb.wr_shift  = 1'b0;
+      tb.wr_update = 1'b1;
+      @(negedge tb.wrck);
+      tb.wr_update = 1'b0;
+      tb.wsi       = 1'b0;
+      in_flight    = 1'b1;
     end
     tb_check(refusals <= REFUSAL_LIMIT, $sformatf(
              "image push stopped after %0d refusals at token %0d", refusals, position));
@@ -568,35 +281,14 @@ module t_wrapper_flow #(
   logic            [15:0] wrapper_status;
   logic            [65:0] captured;
 
-  task automatic finish();
-    disp.report();
-    $display("verdicts: %0d pass, %0d mismatch, %0d hang, %0d errant",
-             sb.verdicts_by_cause[CAUSE_PASS], sb.verdicts_by_cause[CAUSE_MISMATCH],
-             sb.verdicts_by_cause[CAUSE_HANG], sb.verdicts_by_cause[CAUSE_ERRANT]);
-    tb_check(
-        sb.model.signature_errors == 0, $sformatf(
-        "reference model saw %0d signatures that contradict their cause", sb.model.signature_errors
-        ));
-    tb_finish();
-  endtask
 
   task automatic power_on();
-    sys_rst_ni <= 1'b0;
-    mgr_rst_ni <= 1'b0;
-    repeat (8) @(posedge clk_i);
-    sys_rst_ni <= 1'b1;
-    mgr_rst_ni <= 1'b1;
-    @(posedge clk_i);
-    tb_check(
-        disp_claim_req_o == '0 && disp_eligible_o == '1 && core_rst_no == '1 &&
-                 core_test_boot_o == '0 && !wso_o && !irq_o,
-        "outputs after reset");
-    sb.system_reset();
+    tb.power_on();
 
     // At least four WRCK edges with the wrapper reset low
-    wrst_ni = 1'b0;
-    repeat (6) @(negedge wrck_i);
-    wrst_ni     = 1'b1;
+    tb.wrst_n = 1'b0;
+    repeat (6) @(negedge tb.wrck);
+    tb.wrst_n   = 1'b1;
     instruction = WIR_BYPASS;
   endtask
 
@@ -719,8 +411,8 @@ module t_wrapper_flow #(
     serial_read(REG_QUAR_HI, high);
     tb_check({high, low} == sb.model.quarantine_mask(), $sformatf(
              "quarantine %h, expected %h", {high, low}, sb.model.quarantine_mask()));
-    tb_check(disp_eligible_o == NUM_CORES'(sb.model.eligible_mask()), $sformatf(
-             "eligible %h, expected %h", disp_eligible_o, sb.model.eligible_mask()));
+    tb_check(tb.disp_eligible == NUM_CORES'(sb.model.eligible_mask()), $sformatf(
+             "eligible %h, expected %h", tb.disp_eligible, sb.model.eligible_mask()));
   endtask
 
   task automatic check_descriptors();
@@ -738,7 +430,7 @@ module t_wrapper_flow #(
     serial_read(REG_IRQ_STATUS, status);
     tb_check(status[6:0] == sb.model.irq_status[6:0], $sformatf(
              "IRQ_STATUS %h, expected %h", status, sb.model.irq_status));
-    tb_check(irq_o == |status[6:0], $sformatf("irq_o %0d with IRQ_STATUS %h", irq_o, status));
+    tb_check(tb.irq == |status[6:0], $sformatf("tb.irq %0d with IRQ_STATUS %h", tb.irq, status));
     serial_write(REG_IRQ_STATUS, status);
     serial_expect(REG_IRQ_STATUS, 32'h0, 32'h7F, "IRQ_STATUS after clearing");
     sb.model.irq_clear(status);
@@ -753,9 +445,9 @@ module t_wrapper_flow #(
     base_seed = 64'd1500;
     fork
       begin
-        while (cycle < 64'd3_000_000) @(posedge clk_i);
+        while (cycle < 64'd3_000_000) @(posedge tb.clk);
         tb_error("watchdog: 3000000 cycles");
-        finish();
+        tb.finish();
       end
     join_none
 
@@ -921,7 +613,7 @@ module t_wrapper_flow #(
     read_status(wrapper_status);
     tb_check(wrapper_status == (IDLE | DONE), $sformatf(
              "wrapper STATUS %h after clearing the sticky bits", wrapper_status));
-    finish();
+    tb.finish();
   end
 
 endmodule

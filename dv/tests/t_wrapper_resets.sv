@@ -49,205 +49,29 @@ module t_wrapper_resets #(
   localparam int unsigned ACCESS_REFUSED = 51;
 
   // ==========================================================================
-  // Design with the APB host, everything else tied off
+  // Testbench with the wrapper
   // ==========================================================================
-  // Nets carry the names of the ports they connect to, so that the design is
-  // connected with .* and only the library ID is named. No claim is ever
-  // granted, so no core is touched.
-  logic                             clk_i = 1'b0;
-  logic                             sys_rst_ni = 1'b0;
-  logic                             mgr_rst_ni = 1'b0;
-
-  logic                             apb_psel_i;
-  logic                             apb_penable_i;
-  logic                             apb_pwrite_i;
-  logic [         15:0]             apb_paddr_i;
-  logic [         31:0]             apb_pwdata_i;
-  logic [          3:0]             apb_pstrb_i;
-  logic [          2:0]             apb_pprot_i;
-  logic                             apb_pready_o;
-  logic [         31:0]             apb_prdata_o;
-  logic                             apb_pslverr_o;
-  logic                             irq_o;
-
-  logic [         39:0]             lib_ar_addr_o;
-  logic [          7:0]             lib_ar_len_o;
-  logic [          2:0]             lib_ar_size_o;
-  logic [          1:0]             lib_ar_burst_o;
-  logic                             lib_ar_lock_o;
-  logic [          3:0]             lib_ar_cache_o;
-  logic [          2:0]             lib_ar_prot_o;
-  logic                             lib_ar_valid_o;
-  logic                             lib_ar_ready_i = 1'b0;
-  logic [        127:0]             lib_r_data_i = '0;
-  logic [          1:0]             lib_r_resp_i = '0;
-  logic                             lib_r_last_i = 1'b0;
-  logic                             lib_r_valid_i = 1'b0;
-  logic                             lib_r_ready_o;
-
-  logic [NUM_CORES-1:0]             disp_claim_req_o;
-  logic [NUM_CORES-1:0]             disp_claim_gnt_i = '0;
-  logic [NUM_CORES-1:0]             disp_job_req_i = '0;
-  logic [NUM_CORES-1:0]             disp_eligible_o;
-  logic [NUM_CORES-1:0]             core_rst_no;
-  logic [NUM_CORES-1:0]             core_test_boot_o;
-  logic [NUM_CORES-1:0][39:0]       core_boot_addr_o;
-  logic [NUM_CORES-1:0][ 1:0]       core_ret_valid_i = '0;
-  logic [NUM_CORES-1:0][ 1:0][63:0] core_ret_pc_i = '0;
-  logic [NUM_CORES-1:0][ 1:0][ 4:0] core_ret_rd_i = '0;
-  logic [NUM_CORES-1:0][ 1:0]       core_ret_wen_i = '0;
-  logic [NUM_CORES-1:0][ 1:0][63:0] core_ret_data_i = '0;
-
-  logic [NUM_CORES-1:0][ 3:0]       core_i_ar_id_i = '0;
-  logic [NUM_CORES-1:0][39:0]       core_i_ar_addr_i = '0;
-  logic [NUM_CORES-1:0][ 7:0]       core_i_ar_len_i = '0;
-  logic [NUM_CORES-1:0][ 2:0]       core_i_ar_size_i = '0;
-  logic [NUM_CORES-1:0][ 1:0]       core_i_ar_burst_i = '0;
-  logic [NUM_CORES-1:0]             core_i_ar_lock_i = '0;
-  logic [NUM_CORES-1:0][ 3:0]       core_i_ar_cache_i = '0;
-  logic [NUM_CORES-1:0][ 2:0]       core_i_ar_prot_i = '0;
-  logic [NUM_CORES-1:0]             core_i_ar_valid_i = '0;
-  logic [NUM_CORES-1:0]             core_i_ar_ready_o;
-  logic [NUM_CORES-1:0][ 3:0]       core_i_r_id_o;
-  logic [NUM_CORES-1:0][63:0]       core_i_r_data_o;
-  logic [NUM_CORES-1:0][ 1:0]       core_i_r_resp_o;
-  logic [NUM_CORES-1:0]             core_i_r_last_o;
-  logic [NUM_CORES-1:0]             core_i_r_valid_o;
-  logic [NUM_CORES-1:0]             core_i_r_ready_i = '0;
-  logic [NUM_CORES-1:0][ 3:0]       core_d_ar_id_i = '0;
-  logic [NUM_CORES-1:0][39:0]       core_d_ar_addr_i = '0;
-  logic [NUM_CORES-1:0][ 7:0]       core_d_ar_len_i = '0;
-  logic [NUM_CORES-1:0][ 2:0]       core_d_ar_size_i = '0;
-  logic [NUM_CORES-1:0][ 1:0]       core_d_ar_burst_i = '0;
-  logic [NUM_CORES-1:0]             core_d_ar_lock_i = '0;
-  logic [NUM_CORES-1:0][ 3:0]       core_d_ar_cache_i = '0;
-  logic [NUM_CORES-1:0][ 2:0]       core_d_ar_prot_i = '0;
-  logic [NUM_CORES-1:0]             core_d_ar_valid_i = '0;
-  logic [NUM_CORES-1:0]             core_d_ar_ready_o;
-  logic [NUM_CORES-1:0][ 3:0]       core_d_r_id_o;
-  logic [NUM_CORES-1:0][63:0]       core_d_r_data_o;
-  logic [NUM_CORES-1:0][ 1:0]       core_d_r_resp_o;
-  logic [NUM_CORES-1:0]             core_d_r_last_o;
-  logic [NUM_CORES-1:0]             core_d_r_valid_o;
-  logic [NUM_CORES-1:0]             core_d_r_ready_i = '0;
-  logic [NUM_CORES-1:0][ 3:0]       core_d_aw_id_i = '0;
-  logic [NUM_CORES-1:0][39:0]       core_d_aw_addr_i = '0;
-  logic [NUM_CORES-1:0][ 7:0]       core_d_aw_len_i = '0;
-  logic [NUM_CORES-1:0][ 2:0]       core_d_aw_size_i = '0;
-  logic [NUM_CORES-1:0][ 1:0]       core_d_aw_burst_i = '0;
-  logic [NUM_CORES-1:0]             core_d_aw_lock_i = '0;
-  logic [NUM_CORES-1:0][ 3:0]       core_d_aw_cache_i = '0;
-  logic [NUM_CORES-1:0][ 2:0]       core_d_aw_prot_i = '0;
-  logic [NUM_CORES-1:0]             core_d_aw_valid_i = '0;
-  logic [NUM_CORES-1:0]             core_d_aw_ready_o;
-  logic [NUM_CORES-1:0][63:0]       core_d_w_data_i = '0;
-  logic [NUM_CORES-1:0][ 7:0]       core_d_w_strb_i = '0;
-  logic [NUM_CORES-1:0]             core_d_w_last_i = '0;
-  logic [NUM_CORES-1:0]             core_d_w_valid_i = '0;
-  logic [NUM_CORES-1:0]             core_d_w_ready_o;
-  logic [NUM_CORES-1:0][ 3:0]       core_d_b_id_o;
-  logic [NUM_CORES-1:0][ 1:0]       core_d_b_resp_o;
-  logic [NUM_CORES-1:0]             core_d_b_valid_o;
-  logic [NUM_CORES-1:0]             core_d_b_ready_i = '0;
-
-  logic [NUM_CORES-1:0][ 3:0]       net_i_ar_id_o;
-  logic [NUM_CORES-1:0][39:0]       net_i_ar_addr_o;
-  logic [NUM_CORES-1:0][ 7:0]       net_i_ar_len_o;
-  logic [NUM_CORES-1:0][ 2:0]       net_i_ar_size_o;
-  logic [NUM_CORES-1:0][ 1:0]       net_i_ar_burst_o;
-  logic [NUM_CORES-1:0]             net_i_ar_lock_o;
-  logic [NUM_CORES-1:0][ 3:0]       net_i_ar_cache_o;
-  logic [NUM_CORES-1:0][ 2:0]       net_i_ar_prot_o;
-  logic [NUM_CORES-1:0]             net_i_ar_valid_o;
-  logic [NUM_CORES-1:0]             net_i_ar_ready_i = '0;
-  logic [NUM_CORES-1:0][ 3:0]       net_i_r_id_i = '0;
-  logic [NUM_CORES-1:0][63:0]       net_i_r_data_i = '0;
-  logic [NUM_CORES-1:0][ 1:0]       net_i_r_resp_i = '0;
-  logic [NUM_CORES-1:0]             net_i_r_last_i = '0;
-  logic [NUM_CORES-1:0]             net_i_r_valid_i = '0;
-  logic [NUM_CORES-1:0]             net_i_r_ready_o;
-  logic [NUM_CORES-1:0][ 3:0]       net_d_ar_id_o;
-  logic [NUM_CORES-1:0][39:0]       net_d_ar_addr_o;
-  logic [NUM_CORES-1:0][ 7:0]       net_d_ar_len_o;
-  logic [NUM_CORES-1:0][ 2:0]       net_d_ar_size_o;
-  logic [NUM_CORES-1:0][ 1:0]       net_d_ar_burst_o;
-  logic [NUM_CORES-1:0]             net_d_ar_lock_o;
-  logic [NUM_CORES-1:0][ 3:0]       net_d_ar_cache_o;
-  logic [NUM_CORES-1:0][ 2:0]       net_d_ar_prot_o;
-  logic [NUM_CORES-1:0]             net_d_ar_valid_o;
-  logic [NUM_CORES-1:0]             net_d_ar_ready_i = '0;
-  logic [NUM_CORES-1:0][ 3:0]       net_d_r_id_i = '0;
-  logic [NUM_CORES-1:0][63:0]       net_d_r_data_i = '0;
-  logic [NUM_CORES-1:0][ 1:0]       net_d_r_resp_i = '0;
-  logic [NUM_CORES-1:0]             net_d_r_last_i = '0;
-  logic [NUM_CORES-1:0]             net_d_r_valid_i = '0;
-  logic [NUM_CORES-1:0]             net_d_r_ready_o;
-  logic [NUM_CORES-1:0][ 3:0]       net_d_aw_id_o;
-  logic [NUM_CORES-1:0][39:0]       net_d_aw_addr_o;
-  logic [NUM_CORES-1:0][ 7:0]       net_d_aw_len_o;
-  logic [NUM_CORES-1:0][ 2:0]       net_d_aw_size_o;
-  logic [NUM_CORES-1:0][ 1:0]       net_d_aw_burst_o;
-  logic [NUM_CORES-1:0]             net_d_aw_lock_o;
-  logic [NUM_CORES-1:0][ 3:0]       net_d_aw_cache_o;
-  logic [NUM_CORES-1:0][ 2:0]       net_d_aw_prot_o;
-  logic [NUM_CORES-1:0]             net_d_aw_valid_o;
-  logic [NUM_CORES-1:0]             net_d_aw_ready_i = '0;
-  logic [NUM_CORES-1:0][63:0]       net_d_w_data_o;
-  logic [NUM_CORES-1:0][ 7:0]       net_d_w_strb_o;
-  logic [NUM_CORES-1:0]             net_d_w_last_o;
-  logic [NUM_CORES-1:0]             net_d_w_valid_o;
-  logic [NUM_CORES-1:0]             net_d_w_ready_i = '0;
-  logic [NUM_CORES-1:0][ 3:0]       net_d_b_id_i = '0;
-  logic [NUM_CORES-1:0][ 1:0]       net_d_b_resp_i = '0;
-  logic [NUM_CORES-1:0]             net_d_b_valid_i = '0;
-  logic [NUM_CORES-1:0]             net_d_b_ready_o;
-
-  logic                             wrck_i = 1'b0;
-  logic                             wrst_ni = 1'b0;
-  logic                             wsi_i = 1'b0;
-  logic                             wso_o;
-  logic                             wr_select_wir_i = 1'b0;
-  logic                             wr_capture_i = 1'b0;
-  logic                             wr_shift_i = 1'b0;
-  logic                             wr_update_i = 1'b0;
-
-  always #1 clk_i = ~clk_i;
-  always #(WRCK_HALF) wrck_i = ~wrck_i;
-  always @(negedge clk_i) cycle++;
-
-  cist_top #(
+  cist_tb_top #(
       .NUM_CLUSTERS(NUM_CLUSTERS),
       .WRAPPER_EN  (1'b1)
-  ) dut (
-      .lib_ar_id_o(),
-      .lib_r_id_i ('0),
-      .*
-  );
+  ) tb ();
 
-  cist_tb_apb apb (
-      .clk_i(clk_i),
-      .psel_o(apb_psel_i),
-      .penable_o(apb_penable_i),
-      .pwrite_o(apb_pwrite_i),
-      .paddr_o(apb_paddr_i),
-      .pwdata_o(apb_pwdata_i),
-      .pstrb_o(apb_pstrb_i),
-      .pprot_o(apb_pprot_i),
-      .pready_i(apb_pready_o),
-      .prdata_i(apb_prdata_o),
-      .pslverr_i(apb_pslverr_o)
-  );
+  always #(WRCK_HALF) tb.wrck = ~tb.wrck;
+
+  // No claim is ever granted, so no core is touched
+  initial tb.claims_held = 1'b1;
 
   // --------------------------------------------------------------------------
   // Port rules under reset
   // --------------------------------------------------------------------------
-  always @(posedge clk_i) begin
-    if ((!mgr_rst_ni || !sys_rst_ni) && apb_pready_o)
+  always @(posedge tb.clk) begin
+    if ((!tb.mgr_rst_n || !tb.sys_rst_n) && tb.apb_pready)
       tb_error("PREADY high while the manager was in reset");
-    if (sys_rst_ni && lib_ar_valid_o) tb_error($sformatf("library AR %h issued", lib_ar_addr_o));
+    if (tb.sys_rst_n && tb.lib_ar_valid)
+      tb_error($sformatf("library AR %h issued", tb.lib_ar_addr));
   end
 
-  always @(negedge wrck_i) if (!wrst_ni && wso_o) tb_error("WSO high during the wrapper reset");
+  always @(negedge tb.wrck) if (!tb.wrst_n && tb.wso) tb_error("WSO high during the wrapper reset");
 
   // ==========================================================================
   // Serial driver
@@ -262,23 +86,23 @@ module t_wrapper_resets #(
                       output logic [65:0] data_out, input bit update = 1'b1,
                       input bit at_edge = 1'b0);
     data_out = '0;
-    if (!at_edge) @(negedge wrck_i);
-    wr_select_wir_i = wir;
-    wr_capture_i    = 1'b1;
-    @(negedge wrck_i);
-    wr_capture_i = 1'b0;
-    wr_shift_i   = 1'b1;
+    if (!at_edge) @(negedge tb.wrck);
+    tb.wr_select_wir = wir;
+    tb.wr_capture    = 1'b1;
+    @(negedge tb.wrck);
+    tb.wr_capture = 1'b0;
+    tb.wr_shift   = 1'b1;
     for (int unsigned i = 0; i < length; i++) begin
-      data_out[i] = wso_o;
-      wsi_i       = data_in[i];
-      @(negedge wrck_i);
+      data_out[i] = tb.wso;
+      tb.wsi      = data_in[i];
+      @(negedge tb.wrck);
     end
-    wr_shift_i  = 1'b0;
-    wr_update_i = update;
-    @(negedge wrck_i);
-    wr_update_i     = 1'b0;
-    wr_select_wir_i = 1'b0;
-    wsi_i           = 1'b0;
+    tb.wr_shift  = 1'b0;
+    tb.wr_update = update;
+    @(negedge tb.wrck);
+    tb.wr_update     = 1'b0;
+    tb.wr_select_wir = 1'b0;
+    tb.wsi           = 1'b0;
   endtask
 
   task automatic set_instruction(logic [3:0] code, bit at_edge = 1'b0);
@@ -390,12 +214,12 @@ module t_wrapper_resets #(
     refusals = 0;
     set_instruction(WIR_IMG_PUSH);
     forever begin
-      @(negedge wrck_i);
-      wr_capture_i = 1'b1;
-      @(negedge wrck_i);
-      wr_capture_i = 1'b0;
+      @(negedge tb.wrck);
+      tb.wr_capture = 1'b1;
+      @(negedge tb.wrck);
+      tb.wr_capture = 1'b0;
       if (in_flight) begin
-        if (wso_o) position++;
+        if (tb.wso) position++;
         else refusals++;
       end
       if (position == limit || refusals > POLL_LIMIT || (stop_on_refusal && refusals > 0)) break;
@@ -406,17 +230,17 @@ module t_wrapper_resets #(
         for (int i = 7; i >= 0; i--) word = {word[55:0], image[8*(position-1)+i]};
         token = {2'd1, word};
       end
-      wr_shift_i = 1'b1;
+      tb.wr_shift = 1'b1;
       for (int unsigned i = 0; i < 66; i++) begin
-        wsi_i = token[i];
-        @(negedge wrck_i);
+        tb.wsi = token[i];
+        @(negedge tb.wrck);
       end
-      wr_shift_i  = 1'b0;
-      wr_update_i = 1'b1;
-      @(negedge wrck_i);
-      wr_update_i = 1'b0;
-      wsi_i       = 1'b0;
-      in_flight   = 1'b1;
+      tb.wr_shift  = 1'b0;
+      tb.wr_update = 1'b1;
+      @(negedge tb.wrck);
+      tb.wr_update = 1'b0;
+      tb.wsi       = 1'b0;
+      in_flight    = 1'b1;
     end
     tb_check(refusals <= POLL_LIMIT, $sformatf(
              "image push stopped after %0d refusals at token %0d", refusals, position));
@@ -431,23 +255,23 @@ module t_wrapper_resets #(
   // Low for six WRCK edges with the serial inputs toggling, then released on a
   // falling edge. The driver continues from that edge.
   task automatic wrapper_reset(bit at_edge = 1'b0);
-    if (!at_edge) @(negedge wrck_i);
-    wrst_ni = 1'b0;
+    if (!at_edge) @(negedge tb.wrck);
+    tb.wrst_n = 1'b0;
     for (int i = 0; i < 6; i++) begin
-      wsi_i           = i[0];
-      wr_select_wir_i = i[1];
-      wr_capture_i    = i == 1;
-      wr_shift_i      = i == 3;
-      wr_update_i     = i == 5;
-      @(negedge wrck_i);
+      tb.wsi           = i[0];
+      tb.wr_select_wir = i[1];
+      tb.wr_capture    = i == 1;
+      tb.wr_shift      = i == 3;
+      tb.wr_update     = i == 5;
+      @(negedge tb.wrck);
     end
-    wsi_i           = 1'b0;
-    wr_select_wir_i = 1'b0;
-    wr_capture_i    = 1'b0;
-    wr_shift_i      = 1'b0;
-    wr_update_i     = 1'b0;
-    wrst_ni         = 1'b1;
-    instruction     = WIR_BYPASS;
+    tb.wsi           = 1'b0;
+    tb.wr_select_wir = 1'b0;
+    tb.wr_capture    = 1'b0;
+    tb.wr_shift      = 1'b0;
+    tb.wr_update     = 1'b0;
+    tb.wrst_n        = 1'b1;
+    instruction      = WIR_BYPASS;
   endtask
 
   // ==========================================================================
@@ -461,16 +285,7 @@ module t_wrapper_resets #(
   logic           [65:0] captured;
 
   task automatic power_on();
-    sys_rst_ni <= 1'b0;
-    mgr_rst_ni <= 1'b0;
-    repeat (8) @(posedge clk_i);
-    sys_rst_ni <= 1'b1;
-    mgr_rst_ni <= 1'b1;
-    @(posedge clk_i);
-    tb_check(
-        disp_claim_req_o == '0 && disp_eligible_o == '1 && core_rst_no == '1 &&
-                 core_test_boot_o == '0 && !wso_o && !irq_o,
-        "outputs after reset");
+    tb.power_on();
     wrapper_reset();
     wait_link_up("after power-on");
   endtask
@@ -479,28 +294,28 @@ module t_wrapper_resets #(
   task automatic start_epoch();
     logic [15:0] base;
     logic [39:0] addr;
-    apb.write(REG_WINDOW_LEN, WINDOW);
-    apb.write(REG_IRQ_ENABLE, 32'h7F);
+    tb.apb.write(REG_WINDOW_LEN, WINDOW);
+    tb.apb.write(REG_IRQ_ENABLE, 32'h7F);
     foreach (images[d]) begin
       base = REG_DESC + 16'(16 * d);
       addr = image_addr(d);
-      apb.write(base, addr[31:0]);
-      apb.write(base + 16'd4, {3'b000, 13'(images[d].length), 8'h00, addr[39:32]});
-      apb.write(base + 16'd8, images[d].crc);
-      apb.write(base + 16'd12, 32'h1);
+      tb.apb.write(base, addr[31:0]);
+      tb.apb.write(base + 16'd4, {3'b000, 13'(images[d].length), 8'h00, addr[39:32]});
+      tb.apb.write(base + 16'd8, images[d].crc);
+      tb.apb.write(base + 16'd12, 32'h1);
     end
-    foreach (rotation[i]) apb.write(REG_ROT_TABLE + 16'(4 * i), rotation[i]);
-    apb.write(REG_ROT_LEN, rotation.size());
-    apb.write(REG_CTRL, CTRL_TEST_EN | CTRL_IMG_SRC | CTRL_EPOCH_OPEN);
-    apb.expect_read(REG_CTRL, CTRL_TEST_EN | CTRL_IMG_SRC, 32'hFFFF_FFFF, "CTRL after the open");
-    apb.expect_read(REG_STATUS, 32'h1, 32'h1, "STATUS after the open");
+    foreach (rotation[i]) tb.apb.write(REG_ROT_TABLE + 16'(4 * i), rotation[i]);
+    tb.apb.write(REG_ROT_LEN, rotation.size());
+    tb.apb.write(REG_CTRL, CTRL_TEST_EN | CTRL_IMG_SRC | CTRL_EPOCH_OPEN);
+    tb.apb.expect_read(REG_CTRL, CTRL_TEST_EN | CTRL_IMG_SRC, 32'hFFFF_FFFF, "CTRL after the open");
+    tb.apb.expect_read(REG_STATUS, 32'h1, 32'h1, "STATUS after the open");
   endtask
 
   task automatic expect_descriptor(int unsigned descriptor, logic [2:0] expected, string what);
     logic            [31:0] word;
     longint unsigned        start = cycle;
     do begin
-      apb.read(REG_DESC + 16'(16 * descriptor) + 16'd12, word);
+      tb.apb.read(REG_DESC + 16'(16 * descriptor) + 16'd12, word);
     end while (word[6:4] != expected && cycle - start < 2000);
     tb_check(word[6:4] == expected, $sformatf(
              "descriptor %0d %s: status %0d, expected %0d", descriptor, what, word[6:4], expected));
@@ -511,7 +326,7 @@ module t_wrapper_resets #(
     logic            [31:0] status;
     longint unsigned        start = cycle;
     do begin
-      apb.read(REG_STATUS, status);
+      tb.apb.read(REG_STATUS, status);
     end while (!(status[16] && status[15:8] == 8'(descriptor)) && cycle - start < 20 * WINDOW);
     tb_check(status[16] && status[15:8] == 8'(descriptor), $sformatf(
              "STATUS %h, expected the window of descriptor %0d", status, descriptor));
@@ -524,29 +339,30 @@ module t_wrapper_resets #(
     logic            [31:0] data;
     fork
       begin
-        repeat (cycles) @(posedge clk_i);
-        mgr_rst_ni <= 1'b1;
+        repeat (cycles) @(posedge tb.clk);
+        tb.mgr_rst_n <= 1'b1;
       end
       begin
-        repeat (cycles - 1) @(posedge clk_i);
-        apb.read(REG_ID, data);
-        tb_check(data == ID_VALUE && apb.last_waits == 0 && apb.last_done == release_cycle + 2,
-                 $sformatf(
-                 "first-cycle read of ID: %h, %0d wait states, done at %0d, released at %0d",
-                 data,
-                 apb.last_waits,
-                 apb.last_done,
-                 release_cycle
-                 ));
+        repeat (cycles - 1) @(posedge tb.clk);
+        tb.apb.read(REG_ID, data);
+        tb_check(
+            data == ID_VALUE && tb.apb.last_waits == 0 && tb.apb.last_done == release_cycle + 2,
+            $sformatf(
+            "first-cycle read of ID: %h, %0d wait states, done at %0d, released at %0d",
+            data,
+            tb.apb.last_waits,
+            tb.apb.last_done,
+            release_cycle
+            ));
       end
     join
   endtask
 
   task automatic expect_manager_reset_values();
-    apb.expect_read(REG_CTRL, 32'h0, 32'hFFFF_FFFF, "CTRL after the manager reset");
-    apb.expect_read(REG_STATUS, 32'h0, 32'hFFFF_FFFF, "STATUS after the manager reset");
-    apb.expect_read(REG_WINDOW_LEN, WINDOW_RESET, 32'hFFFF_FFFF, "WINDOW_LEN after the reset");
-    apb.expect_read(REG_EPOCH_COUNT, 32'h0, 32'hFFFF_FFFF, "EPOCH_COUNT after the reset");
+    tb.apb.expect_read(REG_CTRL, 32'h0, 32'hFFFF_FFFF, "CTRL after the manager reset");
+    tb.apb.expect_read(REG_STATUS, 32'h0, 32'hFFFF_FFFF, "STATUS after the manager reset");
+    tb.apb.expect_read(REG_WINDOW_LEN, WINDOW_RESET, 32'hFFFF_FFFF, "WINDOW_LEN after the reset");
+    tb.apb.expect_read(REG_EPOCH_COUNT, 32'h0, 32'hFFFF_FFFF, "EPOCH_COUNT after the reset");
   endtask
 
   // ==========================================================================
@@ -574,10 +390,11 @@ module t_wrapper_resets #(
     fork
       set_instruction(WIR_REG_READ, 1'b1);
       begin
-        apb.read(REG_ID, data);
+        tb.apb.read(REG_ID, data);
         tb_check(
-            data == ID_VALUE && apb.last_waits == 0, $sformatf(
-            "host read of ID after the wrapper reset: %h, %0d wait states", data, apb.last_waits));
+            data == ID_VALUE && tb.apb.last_waits == 0, $sformatf(
+            "host read of ID after the wrapper reset: %h, %0d wait states", data, tb.apb.last_waits
+            ));
       end
     join
 
@@ -592,8 +409,8 @@ module t_wrapper_resets #(
              captured[6:4]
              ));
     expect_status(IDLE | DONE, '1, "after the wrapper reset");
-    apb.expect_read(REG_IRQ_STATUS, 32'h4, 32'h4, "IMAGE_BAD after the cut image");
-    apb.write(REG_IRQ_STATUS, 32'h7F);
+    tb.apb.expect_read(REG_IRQ_STATUS, 32'h4, 32'h4, "IMAGE_BAD after the cut image");
+    tb.apb.write(REG_IRQ_STATUS, 32'h7F);
 
     // The next image follows the cut one
     push_image(images[after]);
@@ -622,7 +439,7 @@ module t_wrapper_resets #(
     push_tokens(images[next].image, position, 1 + words, 1'b0, refusals);
     expect_descriptor(next, DESC_GOOD, "pushed after the dropped cut");
     expect_window(next);
-    apb.expect_read(REG_IRQ_STATUS, 32'h0, 32'h4, "IMAGE_BAD after a dropped cut");
+    tb.apb.expect_read(REG_IRQ_STATUS, 32'h0, 32'h4, "IMAGE_BAD after a dropped cut");
   endtask
 
   // --------------------------------------------------------------------------
@@ -637,16 +454,16 @@ module t_wrapper_resets #(
     logic [31:0] written;
     for (int unsigned edges = 0; edges < 4; edges++) begin
       written = 32'h0000_0120 + edges;
-      apb.read(REG_WINDOW_LEN, earlier);
+      tb.apb.read(REG_WINDOW_LEN, earlier);
       access_start(1'b1, REG_WINDOW_LEN, written, captured);
-      repeat (edges) @(negedge wrck_i);
+      repeat (edges) @(negedge tb.wrck);
       wrapper_reset(1'b1);
       wait_link_up("after a wrapper reset in mid-access");
       access_start(1'b0, REG_WINDOW_LEN, 32'h0, captured);
       tb_check(captured[51:0] == '0, $sformatf(
                "REG_ACCESS %h after the wrapper reset, expected all zero", captured[51:0]));
       access_wait(captured);
-      apb.read(REG_WINDOW_LEN, value);
+      tb.apb.read(REG_WINDOW_LEN, value);
       tb_check(captured[31:0] == value && (value == earlier || value == written), $sformatf(
                "WINDOW_LEN %h after a write of %h cut by the wrapper reset, %h before it",
                value,
@@ -664,8 +481,8 @@ module t_wrapper_resets #(
   // An access waiting for the crossing is lost with the wrapper state. The
   // crossing is held down by a manager reset to keep it waiting.
   task automatic waiting_access_lost();
-    @(posedge clk_i);
-    mgr_rst_ni <= 1'b0;
+    @(posedge tb.clk);
+    tb.mgr_rst_n <= 1'b0;
     access_start(1'b1, REG_WINDOW_LEN, 32'h0000_0456, captured);
     scan(1'b0, 52, '0, captured, 1'b0);
     tb_check(captured[ACCESS_BUSY] && !captured[ACCESS_DONE], $sformatf(
@@ -674,12 +491,12 @@ module t_wrapper_resets #(
     expect_status(ACC_REF | BUSY | MGR_RESET, ACC_REF | BUSY | MGR_RESET,
                   "with an access refused during the manager reset");
     wrapper_reset();
-    repeat (20) @(negedge wrck_i);
-    @(posedge clk_i);
-    mgr_rst_ni <= 1'b1;
+    repeat (20) @(negedge tb.wrck);
+    @(posedge tb.clk);
+    tb.mgr_rst_n <= 1'b1;
     wait_link_up("after both resets");
     expect_status('0, PUSH_REF | ACC_REF | BUSY | DONE | ERROR, "after the wrapper reset");
-    apb.expect_read(REG_WINDOW_LEN, WINDOW_RESET, 32'hFFFF_FFFF, "after a lost write");
+    tb.apb.expect_read(REG_WINDOW_LEN, WINDOW_RESET, 32'hFFFF_FFFF, "after a lost write");
     access_start(1'b0, REG_WINDOW_LEN, 32'h0, captured);
     tb_check(captured[51:0] == '0, $sformatf(
              "REG_ACCESS %h after the lost access, expected all zero", captured[51:0]));
@@ -701,8 +518,8 @@ module t_wrapper_resets #(
     push_tokens(images[first].image, position, CUT_POSITION, 1'b0, refusals);
     set_instruction(WIR_REG_READ);
     scan(1'b0, 52, '0, earlier, 1'b0);
-    @(posedge clk_i);
-    mgr_rst_ni <= 1'b0;
+    @(posedge tb.clk);
+    tb.mgr_rst_n <= 1'b0;
 
     // Pushes are refused and a register access waits
     push_tokens(images[first].image, position, 1 + images[first].length / 8, 1'b1, refusals);
@@ -758,15 +575,15 @@ module t_wrapper_resets #(
       fork
         access_start(1'b1, REG_WINDOW_LEN, written, captured);
         begin
-          @(posedge wrck_i iff (wr_update_i && !wr_select_wir_i));
-          repeat (delay) @(posedge clk_i);
-          mgr_rst_ni <= 1'b0;
-          repeat (16) @(posedge clk_i);
-          mgr_rst_ni <= 1'b1;
+          @(posedge tb.wrck iff (tb.wr_update && !tb.wr_select_wir));
+          repeat (delay) @(posedge tb.clk);
+          tb.mgr_rst_n <= 1'b0;
+          repeat (16) @(posedge tb.clk);
+          tb.mgr_rst_n <= 1'b1;
         end
       join
       access_wait(captured);
-      apb.read(REG_WINDOW_LEN, value);
+      tb.apb.read(REG_WINDOW_LEN, value);
       if (!captured[ACCESS_ERROR] && value == written) begin
         performed++;
         outcomes = {outcomes, "p"};
@@ -801,13 +618,13 @@ module t_wrapper_resets #(
   // The register is shifted during the reset and updated on the first WRCK
   // edge after the release, in the same cycles as a host read.
   task automatic update_at_release();
-    @(negedge wrck_i);
-    wr_update_i = 1'b1;
+    @(negedge tb.wrck);
+    tb.wr_update = 1'b1;
     fork
       manager_release_with_read(1);
       begin
-        @(negedge wrck_i);
-        wr_update_i = 1'b0;
+        @(negedge tb.wrck);
+        tb.wr_update = 1'b0;
       end
     join
   endtask
@@ -816,11 +633,11 @@ module t_wrapper_resets #(
     logic [65:0] token;
 
     // Register read, which waits for the crossing and is then performed
-    @(posedge clk_i);
-    mgr_rst_ni <= 1'b0;
+    @(posedge tb.clk);
+    tb.mgr_rst_n <= 1'b0;
     set_instruction(WIR_REG_READ);
     scan(1'b0, 52, {17'd0, 1'b1, REG_PARAMS, 32'h0}, captured, 1'b0);
-    repeat (4) @(negedge wrck_i);
+    repeat (4) @(negedge tb.wrck);
     update_at_release();
     scan(1'b0, 52, '0, captured, 1'b0);
     tb_check((captured[ACCESS_BUSY] || captured[ACCESS_DONE]) && captured[47:32] == REG_PARAMS,
@@ -831,12 +648,12 @@ module t_wrapper_resets #(
     clear_sticky();
 
     // Image push, refused while the crossing is still down
-    @(posedge clk_i);
-    mgr_rst_ni <= 1'b0;
+    @(posedge tb.clk);
+    tb.mgr_rst_n <= 1'b0;
     set_instruction(WIR_IMG_PUSH);
     token = {2'd2, 64'h0};
     scan(1'b0, 66, token, captured, 1'b0);
-    repeat (4) @(negedge wrck_i);
+    repeat (4) @(negedge tb.wrck);
     update_at_release();
     img_word_status(captured);
     tb_check((captured[4:0] & ~PUSH_LINK_UP) == (PUSH_REFUSED | PUSH_MGR_RESET), $sformatf(
@@ -857,18 +674,18 @@ module t_wrapper_resets #(
     // Wrapper reset: STATUS captured on the ninth WRCK edge after the release
     wrapper_reset();
     set_instruction(WIR_STATUS, 1'b1);
-    @(negedge wrck_i);
+    @(negedge tb.wrck);
     read_status(status);
     tb_check((status & (LINK_UP | MGR_UP)) == (LINK_UP | MGR_UP), $sformatf(
              "wrapper STATUS %h nine WRCK cycles after the wrapper reset", status));
 
     // Manager reset: STATUS captured after 8 clock and 8 WRCK cycles
-    @(posedge clk_i);
-    mgr_rst_ni <= 1'b0;
-    repeat (16) @(posedge clk_i);
-    mgr_rst_ni <= 1'b1;
-    repeat (8) @(posedge clk_i);
-    repeat (8) @(posedge wrck_i);
+    @(posedge tb.clk);
+    tb.mgr_rst_n <= 1'b0;
+    repeat (16) @(posedge tb.clk);
+    tb.mgr_rst_n <= 1'b1;
+    repeat (8) @(posedge tb.clk);
+    repeat (8) @(posedge tb.wrck);
     read_status(status);
     tb_check((status & (LINK_UP | MGR_UP)) == (LINK_UP | MGR_UP), $sformatf(
              "wrapper STATUS %h eight WRCK and clock cycles after the manager reset", status));
@@ -888,7 +705,7 @@ module t_wrapper_resets #(
     logic [31:0] previous;
     logic [31:0] seen;
 
-    apb.read(addr, previous);
+    tb.apb.read(addr, previous);
     set_instruction(WIR_REG_WRITE);
     for (int unsigned delay = 0; delay < SWEEP; delay++) begin
       serial_value = 32'h5A00_0000 | (delay << 4);
@@ -901,12 +718,12 @@ module t_wrapper_resets #(
                    "serial write of %s against the host: %h", what, captured[51:0]));
         end
         begin
-          @(posedge wrck_i iff (wr_update_i && !wr_select_wir_i));
-          repeat (delay) @(posedge clk_i);
+          @(posedge tb.wrck iff (tb.wr_update && !tb.wr_select_wir));
+          repeat (delay) @(posedge tb.clk);
           if (delay % 2 == 0) begin
-            apb.write(addr, host_value);
+            tb.apb.write(addr, host_value);
           end else begin
-            apb.read(addr, seen);
+            tb.apb.read(addr, seen);
             tb_check(seen == previous || seen == serial_value, $sformatf(
                      "host read of %s during a serial write of %h: %h, %h before it",
                      what,
@@ -917,7 +734,7 @@ module t_wrapper_resets #(
           end
         end
       join
-      apb.read(addr, value);
+      tb.apb.read(addr, value);
       if (delay % 2 == 0) begin
         if (value == serial_value) serial_last++;
         else if (value == host_value) host_last++;
@@ -948,7 +765,7 @@ module t_wrapper_resets #(
     base_seed = 64'd1600;
     fork
       begin
-        while (cycle < 64'd3_000_000) @(posedge clk_i);
+        while (cycle < 64'd3_000_000) @(posedge tb.clk);
         tb_error("watchdog: 3000000 cycles");
         tb_finish();
       end
