@@ -127,6 +127,7 @@ checkers on. Full-size runs use the simulator.
 | Top-level tests at one cluster (smoke, pass-through, AXI latency, image errors, resets, aborts, rotation, epochs, faults, wrapper, targets) | pass | `make test` |
 | Fault campaign at 16 clusters: 16 permanent faults (4 of each kind) under 70% load | all 16 quarantined in their first epoch, none in the fault-free run | `make campaign` |
 | Formal proofs (ownership, abort bound, slot accounting, FIFOs, exactly-once recording) | 25 of 25 | `make formal` |
+| Line and branch coverage of `rtl/` in Verilator, unit and one-cluster top-level tests | 99.8% of lines, 99.2% of branches, 73 of 75 cover points | `make coverage` |
 | Mutants (36 deliberate test bugs, 6 of them in the wrapper) | 33 killed, 1 proved equivalent, 2 waived with reasons | `make mutants` |
 | Murphi models of the claim protocol and the buffer handoff | pass, with every switched-off rule failing as expected | `make model` |
 
@@ -157,6 +158,7 @@ test or run that covers each finding.
 | Stochastic model against measurement | the model predicts 99% of pairs after 1.31 M cycles and 1.57 M were measured, because a verdict still on the ring when the next image is chosen lets a core run a snippet it has just passed |
 | Loose cycle limits | the image builder sets 8 x retire count + 4000 cycles, 2.3 to 4.6 times the measured runs, which delays hang detection |
 | Retry queue full | covered only by the reference model's self-test, because at the top level each window adds at most one retry |
+| Two cover points not hit | a grant in the same cycle as a rotate command (`c_rotate_bind`) and a full retry queue (`c_retry_full`) have no test yet, so the `coverage` check fails and is listed in `dv/known_issues.lst` |
 | Two waived mutants | m35 and m36 change synchronizer reset values in the wrapper and were not proved equivalent |
 | Testbench shortcuts | the core model finds its snippet by reading header word 0, and the job-loss test writes into the dispatcher model to replay one trace |
 | Full-size top-level suite | `make test-full` takes about 45 minutes with the checkers on and is not in CI |
