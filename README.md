@@ -105,6 +105,11 @@ seeds of the tests. Full-size runs use 16 clusters (64 cores).
 | Clock, full size, slow corner, before layout | 333 MHz (3000 ps) | worst slack +688 ps on clk, +6866 ps on wrck | `make synth` |
 | Area, full size | | 962,508 cells, 224,487 flops, 133 macros | `make synth` |
 
+The full-size figures of job loss, pair coverage, stretch and the fault
+campaign were measured before the last two sequencer changes (a close is now
+broadcast at once while an image streams, and the passed row is read again
+once the buffers are free) and have not been measured again since.
+
 The stochastic model is optimistic by about 20% against the measured 99%
 point. It counts a pair once per window, while the block streams an image
 with the need mask read before the previous window's passes have arrived, so
