@@ -74,10 +74,14 @@ Everything runs from the repository root.
 | `make lint` | Verilator `-Wall` and slang on both builds (wrapper on and off) |
 | `make test` | unit tests and one-cluster top-level tests, in both simulators |
 | `make elab` | structural check: no latch, loop, undriven or multiply driven net |
-| `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv` |
+| `make test-vl` | the one-cluster top-level tests in Verilator |
+| `make coverage` | line, branch and cover-point coverage in Verilator |
+| `make formal` | formal proofs and the same properties in simulation |
+| `make mutants` | the 36 deliberate test bugs of `dv/mutants/mutants.tsv` |
 | `make model` | Murphi models of the claim protocol and buffer handoff (outside CI) |
 | `make synth` | full-size synthesis and timing at the ASAP7 slow corner |
 | `make test-full` | top-level tests at 16 clusters |
+| `make abort-full`, `make jobloss`, `make coverage-target`, `make stretch`, `make delivery`, `make campaign` | the full-size measurements below |
 | `make images` | snippets, commit logs, golden signatures and images |
 | `bash .ci/run` | what CI runs, ending with `N passed, N failed` |
 
