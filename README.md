@@ -102,22 +102,17 @@ seeds of the tests. Full-size runs use 16 clusters (64 cores).
 |---|---|---|---|
 | Job request to claim request low, worst abort | 48 cycles | 33 cycles (RST_PULSE 32), 17 (RST_PULSE 16), at 1 and 16 clusters | `make abort-full` |
 | Jobs lost to testing at 70% load | under 1% | 0.00% (7,793 jobs completed with and without testing in 1 M cycles) | `make jobloss` |
-| Core-snippet pairs passed within 3 M cycles | 99% | 100%, 99% reached after 1,573,695 cycles | `make coverage-target` |
-| Stochastic model prediction of the 99% point | | 1.310 M cycles (analytic), 1.320 M (Monte Carlo) | `make coverage-target` |
-| Run-time stretch under bank contention | | 1.004 overall, 1.010 worst snippet | `make stretch` |
-| 4 KiB image, first R beat to last cluster claiming | about 530 cycles | 544 cycles (530 at one cluster) | `make delivery` |
+| Core-snippet pairs passed within 3 M cycles | 99% | 100%, 99% reached after 1,540,927 cycles | `make coverage-target` |
+| Stochastic model prediction of the 99% point | | 1.309 M cycles (analytic), 1.320 M (Monte Carlo) | `make coverage-target` |
+| Run-time stretch under bank contention | | 1.003 overall, 1.013 worst snippet | `make stretch` |
+| 4 KiB image, first R beat to last cluster claiming | about 530 cycles | 545 cycles (530 at one cluster) | `make delivery` |
 | Clock, full size, slow corner, before layout | 333 MHz (3000 ps) | worst slack +688 ps on clk, +6866 ps on wrck | `make synth` |
 | Area, full size | | 962,508 cells, 224,487 flops, 133 macros | `make synth` |
 
-The full-size figures of job loss, pair coverage, stretch and the fault
-campaign were measured before the last two sequencer changes (a close is now
-broadcast at once while an image streams, and the passed row is read again
-once the buffers are free) and have not been measured again since.
-
-The stochastic model is optimistic by about 20% against the measured 99%
-point. It counts a pair once per window, while the block streams an image
-with the need mask read before the previous window's passes have arrived, so
-some cores run a snippet they have already passed.
+The stochastic model is optimistic by about 15% against the measured 99%
+point. It counts a pair once per window, while the block reads the need mask
+when the standby buffers come free, before the verdicts of runs that just
+ended have all arrived, so some cores run a snippet they have already passed.
 
 ## Verification
 
@@ -148,10 +143,10 @@ do not exercise the fault (the errant store on a snippet without stores).
 
 | Fault | Cores | First failure and quarantine | Cycles to quarantine | Runs passed first |
 |---|---|---|---|---|
-| stuck write-back bit | 0, 17, 34, 51 | epoch 1 | 28,441 to 40,991 | 0 |
-| wrong branch target | 4, 21, 38, 55 | epoch 1 | 28,584 to 103,427 | 0 |
-| hang | 8, 25, 42, 59 | epoch 1 | 74,570 to 280,094 | 0 |
-| errant store | 12, 29, 46, 63 | epoch 1 | 22,515 to 68,517 | 1 each |
+| stuck write-back bit | 0, 17, 34, 51 | epoch 1 | 28,492 to 76,494 | 0 |
+| wrong branch target | 4, 21, 38, 55 | epoch 1 | 28,498 to 209,932 | 0 |
+| hang | 8, 25, 42, 59 | epoch 1 | 86,297 to 626,173 | 0 |
+| errant store | 12, 29, 46, 63 | epoch 1 | 22,512 to 63,721 | 1 each |
 
 The fault-free run on the same seed logged and quarantined nothing.
 
@@ -164,7 +159,7 @@ test or run that covers each finding.
 |---|---|
 | Layout (`make pnr`), equivalence of routed netlists, gate-level test from X | not run. Timing is from synthesis only |
 | Area above the plan | one cluster with its four cores is about 53,000 cells against the plan's 45,000. The core slice holds two 32-byte line buffers and a registered header copy, and keeping register polarity adds an inverter after every flop |
-| Stochastic model against measurement | the model predicts 99% of pairs after 1.31 M cycles and 1.57 M were measured, because a verdict still on the ring when the next image is chosen lets a core run a snippet it has just passed |
+| Stochastic model against measurement | the model predicts 99% of pairs after 1.31 M cycles and 1.54 M were measured, because a verdict still on the ring when the need mask is read lets a core run a snippet it has just passed |
 | Loose cycle limits | the image builder sets 8 x retire count + 4000 cycles, 2.3 to 4.6 times the measured runs, which delays hang detection |
 | Retry queue full | covered only by the reference model's self-test, because at the top level each window adds at most one retry |
 | Two cover points not hit | a grant in the same cycle as a rotate command (`c_rotate_bind`) and a full retry queue (`c_retry_full`) have no test yet, so the `coverage` check fails and is listed in `dv/known_issues.lst` |
