@@ -15,36 +15,13 @@ module t_wrapper_flow #(
   localparam int unsigned POLL_LIMIT = 400;
   localparam int unsigned REFUSAL_LIMIT = 5000;
 
-  localparam logic [3:0] WIR_REG_WRITE = 4'h1;
-  localparam logic [3:0] WIR_REG_READ = 4'h2;
-  localparam logic [3:0] WIR_IMG_PUSH = 4'h3;
-  localparam logic [3:0] WIR_STATUS = 4'h4;
-  localparam logic [3:0] WIR_BYPASS = 4'hF;
   localparam logic [3:0] WIR_UNUSED = 4'h7;
-
-  localparam logic [31:0] CTRL_IMG_SRC = 32'h10;
-
-  // Wrapper STATUS
-  localparam logic [15:0] PUSH_REF = 16'h0001;
-  localparam logic [15:0] FULL = 16'h0004;
-  localparam logic [15:0] DRAINED = 16'h0008;
-  localparam logic [15:0] DONE = 16'h0020;
-  localparam logic [15:0] MGR_UP = 16'h0080;
-  localparam logic [15:0] LINK_UP = 16'h0100;
-  localparam logic [15:0] STICKY = 16'h0203;
-  localparam logic [15:0] IDLE = DRAINED | MGR_UP | LINK_UP;
 
   // IMG_WORD capture
   localparam logic [65:0] PUSH_REFUSED = 66'h02;
   localparam logic [65:0] PUSH_FULL = 66'h04;
   localparam logic [65:0] PUSH_LINK_UP = 66'h08;
   localparam logic [65:0] PUSH_MGR_RESET = 66'h10;
-
-  // REG_ACCESS capture
-  localparam int unsigned ACCESS_DONE = 48;
-  localparam int unsigned ACCESS_ERROR = 49;
-  localparam int unsigned ACCESS_BUSY = 50;
-  localparam int unsigned ACCESS_REFUSED = 51;
 
   // ==========================================================================
   // Testbench with the wrapper
@@ -71,40 +48,7 @@ module t_wrapper_flow #(
   // ==========================================================================
   // Serial driver
   // ==========================================================================
-  logic [3:0] instruction = WIR_BYPASS;
-
-  // Capture, full shift and optional update of one register. Inputs change on
-  // the falling edge and WSO is read there, before the edge that shifts it.
-  task automatic scan(input bit wir, input int unsigned length, input logic [65:0] data_in,
-                      output logic [65:0] data_out, input bit update = 1'b1);
-    data_out = '0;
-    @(negedge tb.wrck);
-    tb.wr_select_wir = wir;
-    tb.wr_capture    = 1'b1;
-    @(negedge tb.wrck);
-    tb.wr_capture = 1'b0;
-    tb.wr_shift   = 1'b1;
-    for (int unsigned i = 0; i < length; i++) begin
-      data_out[i] = tb.wso;
-      tb.wsi      = data_in[i];
-      @(negedge tb.wrck);
-    end
-    tb.wr_shift  = 1'b0;
-    tb.wr_update = update;
-    @(negedge tb.wrck);
-    tb.wr_update     = 1'b0;
-    tb.wr_select_wir = 1'b0;
-    tb.wsi           = 1'b0;
-  endtask
-
-  task automatic set_instruction(logic [3:0] code);
-    logic [65:0] captured;
-    if (instruction == code) return;
-    scan(1'b1, 4, 66'(code), captured);
-    tb_check(captured[3:0] == instruction, $sformatf(
-             "WIR captured %h, expected the current instruction %h", captured[3:0], instruction));
-    instruction = code;
-  endtask
+  `include "cist_wrapper_serial.svh"
 
   // One register access, polled until DONE with BUSY clear
   task automatic serial_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
@@ -280,7 +224,6 @@ module t_wrapper_flow #(
   logic            [63:0] passed;
   logic            [15:0] wrapper_status;
   logic            [65:0] captured;
-
 
   task automatic power_on();
     tb.power_on();

@@ -15,12 +15,12 @@ test-wrapper: $(WRAPPER_SIM)
 test-wrapper-vl: $(WRAPPER_VL)
 
 $(WRAPPER_SIM): wrapper-%: images
-	@$(CHECK) $@ $(SIM_RUN) $(TB_FILES) dv/tests/$*.sv $(SIM_TOP) $* $(SIM_SEED) 1 \
+	@$(CHECK) $@ $(SIM_RUN) $(TB_FILES) +incdir+dv/tests dv/tests/$*.sv $(SIM_TOP) $* $(SIM_SEED) 1 \
 	  $(SIM_PARAM)NUM_CLUSTERS=1 +lib=$(TB_LIB)
 
 $(WRAPPER_VL): wrapper-vl-%: images
 	@mkdir -p $(TB_BUILD)/vl1/$*
-	@$(CHECK) $@ bash -c '$(TB_VLT) $(TB_FILES) dv/tests/$*.sv --top-module $* \
+	@$(CHECK) $@ bash -c '$(TB_VLT) $(TB_FILES) +incdir+dv/tests dv/tests/$*.sv --top-module $* \
 	  -GNUM_CLUSTERS=1 -Mdir $(TB_BUILD)/vl1/$* -o sim && $(TB_BUILD)/vl1/$*/sim +lib=$(TB_LIB)'
 
 TOP_TESTS    += test-wrapper
