@@ -658,11 +658,22 @@ another epoch are dropped.
    ==========  ================================================================
 
 A bit is set only if it is clear, so each core, snippet and epoch verdict is
-recorded exactly once. The retry queue holds 16 snippets. A first failure
-that finds its snippet already queued, or the queue full, is not queued
-again. A dropped retry sets RETRY_DROP and writes no log entry. The syndrome
-log holds 16 entries. An entry written to a full log is lost and counted in
-LOG_STATUS, which saturates at 0xFFFF.
+recorded exactly once.
+
+The retry queue holds 16 snippets and hands them to the sequencer oldest
+first. A first failure is not queued when its snippet is already queued or
+the queue already holds 16 snippets. It is otherwise handled like any other
+FIRST verdict. Its log entry is written with class FIRST, the core becomes
+suspect of the snippet (section 8.5) and its bit stays clear. It does not set
+RETRY_DROP, which reports only retries that were queued, and the snippet is
+not queued later when an entry frees. The snippet stays in the core's need
+mask and runs on that core again when the rotation table next selects it, in
+this epoch or a later one. That run is a pass classified TRANSIENT or a
+failure classified PERMANENT. A dropped retry sets RETRY_DROP and writes no
+log entry.
+
+The syndrome log holds 16 entries. An entry written to a full log is lost and
+counted in LOG_STATUS, which saturates at 0xFFFF.
 
 The epoch tag is zero after reset, so the first epoch has tag 1. The close
 swaps the maps, so from then on the previous map (PASS_SEL[8] set) holds the
@@ -719,6 +730,7 @@ The outcome of requests that meet on one resource is listed below.
    QUAR_CLR while the core is claimed              takes effect at its release
    verdict and APB read of one pass bitmap row     order free, the read returns either value
    two verdicts for one bitmap row                 applied in arrival order, both recorded
+   first failure in the cycle of a retry pop       order free, queue judged before or after the pop
    ==============================================  ===================================================
 
 12 Test-access wrapper
