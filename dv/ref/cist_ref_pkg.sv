@@ -431,6 +431,7 @@ package cist_ref_pkg;
     int unsigned            retry_picks;
     int unsigned            raced_picks;
     int unsigned            retry_drops;
+    int unsigned            retry_refused;
 
     // Goldens and error counts
     logic            [63:0] golden                [NumSnippets];
@@ -493,6 +494,7 @@ package cist_ref_pkg;
       retry_picks     = 0;
       raced_picks     = 0;
       retry_drops     = 0;
+      retry_refused   = 0;
       foreach (pass_changed_at[i]) pass_changed_at[i] = now;
     endfunction
 
@@ -695,9 +697,14 @@ package cist_ref_pkg;
       return 1'b0;
     endfunction
 
-    // A snippet already queued, or a full queue, takes no new entry
+    // A snippet already queued, or a full queue, takes no new entry. A
+    // refused snippet sets no interrupt and is not queued when room frees.
     function void retry_push(logic [7:0] snippet);
-      if (retry_queued(snippet) || retry_queue.size() >= RetryDepth) return;
+      if (retry_queued(snippet)) return;
+      if (retry_queue.size() >= RetryDepth) begin
+        retry_refused++;
+        return;
+      end
       retry_queue.push_back('{snippet: snippet, at: now});
     endfunction
 

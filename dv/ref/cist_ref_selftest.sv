@@ -558,6 +558,63 @@ module cist_ref_selftest;
   endtask
 
   // ==========================================================================
+  // First failures refused by a full retry queue
+  // ==========================================================================
+
+  task automatic test_retry_full();
+    cist_ref_model        model;
+    log_entry_t           entry;
+    class_e               verdict_class;
+    bit                   found;
+    logic          [63:0] row;
+    logic          [63:0] need;
+    model = new(64);
+    model.epoch_open();
+
+    // Sixteen first failures fill the queue, their entries read at once
+    for (int core = 0; core < RetryDepth; core++) begin
+      void'(model.record_verdict(make_verdict(6'(core), 8'(100 + core), 4'd1, CAUSE_MISMATCH)));
+      model.log_pop();
+    end
+    check(model.retry_count() == RetryDepth && model.retry_refused == 0, "queue filled");
+    model.irq_clear('1);
+
+    // Two more on other snippets are refused
+    verdict_class = model.record_verdict(make_verdict(6'd16, 8'd116, 4'd1, CAUSE_HANG));
+    void'(model.record_verdict(make_verdict(6'd17, 8'd117, 4'd1, CAUSE_ERRANT)));
+    check(verdict_class == CLASS_FIRST, "refused failure is FIRST");
+    check(model.retry_count() == RetryDepth && model.retry_refused == 2 &&
+              !model.retry_queued(8'd116) && !model.retry_queued(8'd117), "full queue refuses");
+    check(model.suspect_valid[16] && model.suspect_snippet[16] == 8'd116 &&
+              !model.quarantined(6'd16), "refused core is suspect");
+    row  = model.pass_row(8'd116, 1'b0);
+    need = model.need_mask(8'd116);
+    check(!row[16] && need[16], "refused core still needs the snippet");
+    found = model.log_head(entry);
+    check(found && model.log_count() == 2 && entry.core == 6'd16 && entry.snippet == 8'd116 &&
+              entry.cause == CAUSE_HANG && entry.cls == CLASS_FIRST, "refused failure logged");
+    check(model.irq_status == (32'h1 << IrqLog), "only LOG set");
+
+    // The queue drains oldest first and the refused snippets stay out
+    for (int i = 0; i < RetryDepth; i++) begin
+      check(model.retry_pop() == 8'(100 + i), $sformatf("retry %0d in order", i));
+    end
+    check(model.retry_count() == 0 && !model.irq_status[IrqRetryDrop], "nothing queued later");
+
+    // Later runs of the refused snippets on their cores
+    verdict_class = model.record_verdict(make_verdict(6'd16, 8'd116, 4'd1, CAUSE_PASS));
+    row           = model.pass_row(8'd116, 1'b0);
+    check(verdict_class == CLASS_TRANSIENT && !model.suspect_valid[16] && row[16],
+          "later pass is TRANSIENT");
+    verdict_class = model.record_verdict(make_verdict(6'd17, 8'd117, 4'd1, CAUSE_MISMATCH));
+    check(verdict_class == CLASS_PERMANENT && model.quarantined(6'd17) &&
+              model.irq_status[IrqQuarantine] && model.retry_count() == 0,
+          "later failure is PERMANENT");
+    check(model.log_count() == 4 && model.log[3].cls == CLASS_PERMANENT && model.retry_drops == 0,
+          "later verdicts logged");
+  endtask
+
+  // ==========================================================================
   // Image picks against the retry queue
   // ==========================================================================
 
@@ -681,6 +738,7 @@ module cist_ref_selftest;
     test_retry_and_log();
     test_fault_outcomes();
     test_retry_depth();
+    test_retry_full();
     test_picks();
     test_log_order();
     test_images();
