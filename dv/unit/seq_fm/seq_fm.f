@@ -18,6 +18,7 @@ rtl/global/cist_sequencer.sv
 dv/chk/cist_common_chk.sv
 dv/chk/cist_fault_mgr_chk.sv
 dv/chk/cist_sequencer_chk.sv
+dv/ref/cist_ref_pkg.sv
 dv/unit/seq_fm/seq_fm_tb_pkg.sv
 dv/unit/seq_fm/seq_fm_regs.sv
 dv/unit/seq_fm/seq_fm_fetch.sv

@@ -23,6 +23,10 @@ module tb_seq_fm;
   localparam int SN_X = 20;
   localparam int SN_Z = 21;
 
+  // First of the snippets that fill the retry queue, and of the two refused
+  localparam int SN_FILL = 100;
+  localparam int SN_OVER = SN_FILL + cist_ref_pkg::RetryDepth;
+
   // ==========================================================================
   // Clock, reset and links
   // ==========================================================================
@@ -110,6 +114,8 @@ module tb_seq_fm;
   longint                   close_pulse_cycle;
   bit                       never_window      [LIB_ENTRIES];
   int                       class_count       [          4];
+  int                       retry_popped      [          $];
+  int                       retry_dropped;
   int                       late_lag = 5;
 
   function automatic void clear_scoreboard();
@@ -122,11 +128,13 @@ module tb_seq_fm;
       class_count[i] = 0;
     end
     exp_log.delete();
-    exp_overflow = 0;
-    tb_open      = 0;
-    tb_epochs    = 0;
-    opens_done   = 0;
-    closes_done  = 0;
+    retry_popped.delete();
+    retry_dropped = 0;
+    exp_overflow  = 0;
+    tb_open       = 0;
+    tb_epochs     = 0;
+    opens_done    = 0;
+    closes_done   = 0;
   endfunction
 
   function automatic int expected_tag();
@@ -163,6 +171,11 @@ module tb_seq_fm;
             end
           end
         end
+      end
+
+      if (fm_link.retry_pop) begin
+        retry_popped.push_back(int'(fm_link.retry_snippet));
+        retry_dropped += fm_link.retry_drop;
       end
 
       if (fm_link.epoch_close) begin
@@ -325,6 +338,68 @@ module tb_seq_fm;
     v.signature    = {32'(core), 32'(snippet)} ^ 64'hA5A5_0000_5A5A_0000;
     return v;
   endfunction
+
+  // Verdict whose class the reference model gives, fields as make_verdict
+  function automatic verdict_t model_verdict(cist_ref_pkg::cist_ref_model model, int core,
+                                             int snippet, int tag, cause_e cause);
+    verdict_t             v;
+    cist_ref_pkg::class_e model_class;
+    v             = make_verdict(core, snippet, tag, CLASS_PASS);
+    v.meta.cause  = cause;
+    model_class   = model.verdict(core, snippet, tag, cause, v.signature, v.meta.retired,
+                                  v.meta.cycles);
+    v.meta.vclass = class_e'(model_class);
+    return v;
+  endfunction
+
+  function automatic verdict_t model_entry(cist_ref_pkg::log_entry_t entry);
+    verdict_t v;
+    v              = '0;
+    v.meta.core    = CORE_ID_W'(entry.core);
+    v.meta.snippet = SNIP_W'(entry.snippet);
+    v.meta.epoch   = EPOCH_W'(entry.epoch);
+    v.meta.cause   = cause_e'(entry.cause);
+    v.meta.vclass  = class_e'(entry.cls);
+    v.meta.retired = RETIRE_W'(entry.retired);
+    v.meta.cycles  = CYCLE_W'(entry.cycles);
+    v.signature    = entry.signature;
+    return v;
+  endfunction
+
+  // Pop the whole log and compare it with the reference model's entries
+  task automatic drain_log_model(cist_ref_pkg::cist_ref_model model, string what);
+    int n = 0;
+    expect_eq({what, ": log count"}, log_link.count, model.log_count());
+    expect_eq({what, ": log entries lost"}, log_link.overflow, model.log_lost);
+    while (model.log_count() != 0) begin
+      cist_ref_pkg::log_entry_t entry;
+      verdict_t                 head;
+      verdict_t                 want;
+      bit                       valid;
+      void'(model.log_head(entry));
+      want = model_entry(entry);
+      u_regs.log_pop(head, valid);
+      if (!valid || (head !== want)) begin
+        fail($sformatf(
+             "%s: log entry %0d is %h (valid %0d), expected %h", what, n, head, valid, want));
+      end
+      model.log_pop();
+      if (exp_log.size() != 0) begin
+        void'(exp_log.pop_front());
+      end
+      n++;
+    end
+    wait_cycles(2);
+    expect_eq({what, ": log count after drain"}, log_link.count, 0);
+  endtask
+
+  // Interrupt pulses since the last clear against the model's status bits
+  task automatic check_irqs(cist_ref_pkg::cist_ref_model model, string what);
+    for (int i = 0; i < IRQ_W; i++) begin
+      expect_eq($sformatf("%s: interrupt %0d raised", what, i), u_regs.irq_count[i] != 0,
+                model.irq_status[i]);
+    end
+  endtask
 
   function automatic int ones(logic [MAX_CORES-1:0] row);
     return $countones(row);
@@ -901,6 +976,157 @@ module tb_seq_fm;
   endtask
 
   // ==========================================================================
+  // Phase 12: first failures beyond a full retry queue
+  // ==========================================================================
+
+  task automatic phase_retry_full();
+    cist_ref_pkg::cist_ref_model                 model;
+    int                                          depth;
+    int                                          tag;
+    int                                          n0;
+    int                                          waited;
+    int                                          queued    [$];
+    int                                          want_order[$];
+    int                                          got_order [$];
+    logic                        [MAX_CORES-1:0] row;
+    bit                                          over_seen;
+    $display("[%0d] phase retry full", cycle);
+    reset_all();
+    depth = cist_ref_pkg::RetryDepth;
+    model = new(NUM_CORES);
+    u_regs.set_desc(SN_A, 1, DESC_NEW, 64);
+    u_regs.set_desc(SN_E, 1, DESC_NEW, 64);
+    for (int i = 0; i < depth + 2; i++) begin
+      u_regs.set_desc(SN_FILL + i, 1, DESC_GOOD, 64);
+    end
+    set_rotation('{SN_A, SN_E, SN_OVER, SN_OVER + 1});
+    u_ring.run_enable   = 0;
+    ctl_link.window_len = 2000;
+    ctl_link.test_en    = 1'b1;
+    u_regs.pulse_open();
+    wait_opens(1, 2000, "retry full");
+    tag = expected_tag();
+    model.epoch_open(tag);
+
+    // Both buffers hold an image, so nothing is selected before the rotation
+    waited = 0;
+    while (((u_fetch.start_order.size() < 2) || u_ring.img_open || u_fetch.busy) && (waited < 20000)) begin
+      @(posedge clk);
+      waited++;
+    end
+    n0 = u_fetch.start_order.size();
+    expect_eq("retry full: images before the fill", n0, 2);
+
+    // Sixteen first failures on sixteen snippets fill the queue
+    for (int c = 0; c < depth; c++) begin
+      u_ring.inject(model_verdict(model, c, SN_FILL + c, tag, CAUSE_MISMATCH));
+    end
+    wait_intake_empty(2000);
+    expect_eq("retry full: classes of the fill", class_count[CLASS_FIRST], depth);
+    expect_eq("retry full: model queue", model.retry_count(), depth);
+    expect_eq("retry full: queue head", fm_link.retry_valid, 1);
+    expect_eq("retry full: queue head snippet", fm_link.retry_snippet, model.retry_head());
+    expect_eq("retry full: LOG after the fill", u_regs.irq_count[IRQ_LOG], depth);
+    check_irqs(model, "retry full: fill");
+    drain_log_model(model, "retry full: fill");
+
+    // With sixteen cores, two more first failures need two cores that software
+    // has cleared
+    u_regs.command(CMD_SUSPECT_CLR, 0);
+    model.suspect_clear(0);
+    u_regs.command(CMD_SUSPECT_CLR, 1);
+    model.suspect_clear(1);
+    u_regs.clear_irqs();
+    model.irq_clear('1);
+    u_ring.inject(model_verdict(model, 0, SN_OVER, tag, CAUSE_HANG));
+    u_ring.inject(model_verdict(model, 1, SN_OVER + 1, tag, CAUSE_ERRANT));
+    wait_intake_empty(2000);
+
+    expect_eq("retry full: pops before the checks", retry_popped.size(), 0);
+    expect_eq("retry full: refused by the model", model.retry_refused, 2);
+    expect_eq("retry full: refused classes", class_count[CLASS_FIRST], depth + 2);
+    expect_eq("retry full: queue head after the refusals", fm_link.retry_snippet,
+              model.retry_head());
+    expect_eq("retry full: LOG after the refusals", u_regs.irq_count[IRQ_LOG], 2);
+    check_irqs(model, "retry full: refused");
+    for (int i = 0; i < 2; i++) begin
+      u_regs.pass_read(SN_OVER + i, 0, row);
+      expect_eq($sformatf("retry full: row %0d", SN_OVER + i), row,
+                model.pass_row(8'(SN_OVER + i), 1'b0));
+    end
+    drain_log_model(model, "retry full: refused");
+
+    // Sixteen retries in order, then the rotation table where it left off
+    foreach (model.retry_queue[i]) begin
+      queued.push_back(int'(model.retry_queue[i].snippet));
+    end
+    want_order = queued;
+    want_order.push_back(SN_OVER);
+    want_order.push_back(SN_OVER + 1);
+    want_order.push_back(SN_A);
+    ctl_link.window_len = 150;
+    waited              = 0;
+    over_seen           = 0;
+    while ((u_fetch.start_order.size() < n0 + want_order.size()) && (waited < 40000)) begin
+      @(posedge clk);
+      waited++;
+      if (ring_link.img_valid && ring_link.img_ready && !over_seen &&
+          (int'(ring_link.img_start.snippet) == SN_OVER)) begin
+        over_seen = 1;
+        expect_eq("retry full: retry queue when the refused snippet is picked",
+                  fm_link.retry_valid, 0);
+        expect_eq("retry full: need of the refused snippet", ring_link.img_need,
+                  model.need_mask(8'(SN_OVER)));
+      end
+    end
+    for (int i = n0; i < u_fetch.start_order.size(); i++) begin
+      got_order.push_back(u_fetch.start_order[i]);
+    end
+    $display("[%0d] retry full: images after the fill %p", cycle, got_order);
+    if (got_order.size() < want_order.size()) begin
+      fail($sformatf("retry full: %0d images after the fill, expected %0d", got_order.size(),
+                     want_order.size()));
+    end
+    foreach (want_order[i]) begin
+      if (i < got_order.size()) begin
+        expect_eq($sformatf("retry full: image %0d after the fill", i), got_order[i],
+                  want_order[i]);
+      end
+    end
+    expect_eq("retry full: retries popped", retry_popped.size(), depth);
+    foreach (retry_popped[i]) begin
+      if (i < queued.size()) begin
+        expect_eq($sformatf("retry full: retry %0d", i), retry_popped[i], queued[i]);
+      end
+      void'(model.retry_pop());
+    end
+    expect_eq("retry full: retries dropped", retry_dropped, 0);
+    expect_eq("retry full: queue empty", fm_link.retry_valid, 0);
+
+    // Later runs of the refused snippets on their cores
+    u_regs.clear_irqs();
+    model.irq_clear('1);
+    u_ring.inject(model_verdict(model, 0, SN_OVER, tag, CAUSE_PASS));
+    u_ring.inject(model_verdict(model, 1, SN_OVER + 1, tag, CAUSE_MISMATCH));
+    wait_intake_empty(2000);
+    expect_eq("retry full: later pass", class_count[CLASS_TRANSIENT], 1);
+    expect_eq("retry full: later failure", class_count[CLASS_PERMANENT], 1);
+    check_irqs(model, "retry full: later");
+    for (int i = 0; i < 2; i++) begin
+      u_regs.pass_read(SN_OVER + i, 0, row);
+      expect_eq($sformatf("retry full: later row %0d", SN_OVER + i), row,
+                model.pass_row(8'(SN_OVER + i), 1'b0));
+    end
+    drain_log_model(model, "retry full: later");
+    expect_eq("retry full: queue after the later runs", fm_link.retry_valid, 0);
+
+    ctl_link.test_en = 1'b0;
+    wait_closes(1, 5000, "retry full");
+    expect_eq("retry full: RETRY_DROP", u_regs.irq_count[IRQ_RETRY_DROP], 0);
+    check_map(1, "retry full");
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -926,6 +1152,7 @@ module tb_seq_fm;
     if (only inside {"all", "commands"}) phase_commands();
     if (only inside {"all", "first"}) phase_first();
     if (only inside {"all", "reset"}) phase_reset();
+    if (only inside {"all", "retry_full"}) phase_retry_full();
 
     if (errors == 0) begin
       $display("PASS seq_fm");
