@@ -28,7 +28,8 @@ The unit tests are listed below.
    Test                 Checks
    ===================  ========================================================================
    ``unit-seq-fm``      sequencer and fault manager against stand-ins of the register file,
-                        fetch and ring, with epochs, windows, retries, the log and the pass maps
+                        fetch and ring, with epochs, windows, retries, a full retry queue, the
+                        log and the pass maps
    ``unit-cluster``     ring stop, buffer states and bind counts, bank arbitration, scheduling,
                         verdict classes and quarantine
    ``unit-core-slice``  isolation, drain, claim and abort, local steering, scratch and compactor
@@ -40,6 +41,20 @@ The unit tests are listed below.
    ``unit-ring-head``   image framing, need mask, commands and verdict intake
    ``unit-wrapper``     serial protocol, every instruction, the crossings and both resets
    ===================  ========================================================================
+
+A full retry queue is tested in ``unit-seq-fm`` alone, in its phase
+``retry_full`` (``+phase=retry_full`` runs it by itself). While both buffers
+hold an image and the sequencer selects nothing, sixteen cores give first
+failures on sixteen snippets. Software then clears two of the cores with
+SUSPECT_CLR, and they fail two more snippets. The phase checks against the
+reference model that these two are logged as FIRST and not queued, that no
+RETRY_DROP is raised and that their pass bits stay clear. It then checks that
+the sixteen retries are taken oldest first, that the two refused snippets are
+fetched only when the rotation table reaches them, with the core still in the
+need mask, and that a later pass and a later failure give TRANSIENT and
+PERMANENT. The queue cannot fill at the top level, because the sequencer takes
+a retry at every selection and so empties the queue as fast as the windows
+fill it.
 
 The top-level tests are listed below. All of them run with one cluster.
 
@@ -163,7 +178,7 @@ of the specification are mapped below to their tests and cover points.
    a job request in END                            ``t_abort_corners``, ``t_resets``   ``c_abort_end``
    a grant after the request lost its reason       ``t_epochs``, ``t_resets``          ``c_grant_unwanted``
    a bind in the cycle of the rotate command       none yet                            ``c_rotate_bind``
-   a first failure finds the retry queue full      none yet                            ``c_retry_full``
+   a first failure finds the retry queue full      ``unit-seq-fm``                     ``c_retry_full``
    a queued retry whose image has gone bad         ``t_retry_bad``, ``t_faults``       ``c_retry_drop``
    free reports before a rotate comes back         every top-level test                ``c_stale_guard``
    a drain that outlasts DRAIN_LIMIT               ``t_abort_corners``                 ``c_drain_expired``
@@ -328,11 +343,14 @@ The open holes are listed below with the test that would close each.
                                                  4,194,303 cycles
    wrapper image cut, ``c_wrap_cut``             ``t_wrapper_resets``, once its assertion failure is fixed
    ``c_rotate_bind``                             a grant held back until the rotate command reaches the stop
-   ``c_retry_full``                              sixteen snippets with first failures queued before any retry
-                                                 runs
    software and verdict quarantine in one cycle  a QUAR_SET timed to the cycle of a PERMANENT verdict
    ============================================  ==============================================================
 
 In that run ``t_wrapper_resets`` failed on the assertion ``a_fill_range`` of
 the asynchronous FIFO checker (55 entries held), so its coverage is not
 counted. Every other run passed.
+
+``c_retry_full`` was not hit in that run. It is now hit by the ``retry_full``
+phase of ``unit-seq-fm``, and by no other phase, as shown by the coverage
+build of that unit test alone on seeds 1 to 3. The figures above have not been
+measured again since.
