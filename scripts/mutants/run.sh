@@ -2,7 +2,8 @@
 # ============================================================================
 # run.sh : run each mutant against its unit test
 # ============================================================================
-# Usage: run.sh [ID...], or run.sh one ID for a single row in its own copy
+# Usage: run.sh [ID...], or run.sh one ID for a single row in its own copy,
+# or run.sh apply ID FILE to apply a row to a copy of its file
 set -u
 cd "$(dirname "$0")/../.."
 
@@ -141,6 +142,11 @@ run_one() {
 
 if [ "${1:-}" = one ]; then
   run_one "$2"
+  exit
+fi
+
+if [ "${1:-}" = apply ]; then
+  apply "$3" "$(field "$2" 4)" "$(field "$2" 6)" "$(field "$2" 7)"
   exit
 fi
 
