@@ -27,6 +27,7 @@ help:
 	@echo "make coverage  line, branch and cover-point coverage in Verilator"
 	@echo "make formal    formal proofs and their assertions in simulation"
 	@echo "make mutants   the deliberate test bugs of the mutant table"
+	@echo "make mutant-eqv-m35  wrapper mutant m35 proved equal on free clocks"
 	@echo "make synth     full-size synthesis and timing"
 	@echo "make model     Murphi models of the claim protocol and buffer handoff"
 	@echo "make ci        lint, test, elab, mutants, coverage and formal, with a summary"
@@ -120,4 +121,14 @@ MUTANT_TESTS := unit-seq-fm unit-cluster unit-core-slice unit-regfile unit-wrapp
 mutants:
 	@MUTANT_TESTS='$(MUTANT_TESTS)' scripts/mutants/run.sh
 
-.PHONY: mutants
+# Wrapper rows against the RTL on free clocks. m35 must be proved equal and
+# its cover points reached. m34 and m36 pass only when the miter shows them
+# different at the wrapper ports.
+mutant-eqv-m35:
+	@$(CHECK) $@ bash -c 'scripts/mutants/eqv.sh m35 induction && scripts/mutants/eqv.sh m35 cover'
+
+mutant-eqv-m34 mutant-eqv-m36:
+	@$(CHECK) $@ bash -c 'scripts/mutants/eqv.sh $(@:mutant-eqv-%=%) pdr; test $$? -eq 2 \
+	  && grep -q "failed assertion" build/mutants/$(@:mutant-eqv-%=%)-eqv/pdr/logfile.txt'
+
+.PHONY: mutants mutant-eqv-m34 mutant-eqv-m35 mutant-eqv-m36
