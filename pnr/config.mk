@@ -1,0 +1,83 @@
+# ============================================================================
+# config.mk : flow settings for laying out one unit on ASAP7
+# ============================================================================
+
+PNR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+
+# Sources of the whole design, with the unit as the top
+export VERILOG_FILES = $(addprefix $(PNR_ROOT)/,$(shell cd $(PNR_ROOT) && \
+                         awk '$$1 == "-f" { while ((getline line < $$2) > 0) print line; next } { print }' rtl/cist_top.f))
+
+# Parameters as cist_top sets them at 16 clusters with the wrapper, taking
+# the last cluster and its last core
+PARAMS_cist_core_slice     = CORE_ID 63
+PARAMS_cist_cluster_tester = CLUSTER_ID 15
+PARAMS_cist_regfile        = NUM_CLUSTERS 16 WRAPPER_EN 1
+PARAMS_cist_sequencer      = NUM_CLUSTERS 16
+PARAMS_cist_lib_fetch      =
+PARAMS_cist_ring_head      = NUM_CLUSTERS 16
+PARAMS_cist_fault_mgr      = NUM_CLUSTERS 16
+PARAMS_cist_wrapper        =
+
+export VERILOG_TOP_PARAMS = $(PARAMS_$(PNR_UNIT))
+
+# Synchronous reset inputs of each unit
+RESETS_cist_core_slice     = sys_rst_ni rst_ni
+RESETS_cist_cluster_tester = sys_rst_ni rst_ni
+RESETS_cist_regfile        = rst_ni
+RESETS_cist_sequencer      = rst_ni
+RESETS_cist_lib_fetch      = sys_rst_ni rst_ni
+RESETS_cist_ring_head      = rst_ni
+RESETS_cist_fault_mgr      = rst_ni
+RESETS_cist_wrapper        = wrst_ni rst_ni
+
+export PNR_RESET_PORTS = $(RESETS_$(PNR_UNIT))
+
+export SDC_FILE = $(PNR_ROOT)/pnr/cist_unit.sdc
+
+# ----------------------------------------------------------------------------
+# Macros
+# ----------------------------------------------------------------------------
+
+# The fakeram shapes that the RAM wrappers map to
+MACROS = fakeram7_64x256 fakeram7_128x64 fakeram_256x128 fakeram_256x64 \
+         fakeregfile_64x64 fakeregfile_128x64
+
+export ADDITIONAL_LEFS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+
+UTILIZATION_DEFAULT = 45
+
+export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(PNR_UNIT)),$(UTILIZATION_DEFAULT))
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.60
+
+# ----------------------------------------------------------------------------
+# Reports
+# ----------------------------------------------------------------------------
+
+export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/signoff.tcl
