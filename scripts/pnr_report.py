@@ -1,0 +1,143 @@
+#!/usr/bin/env python3
+# ============================================================================
+# pnr_report.py : layout sign-off table of the units
+# ============================================================================
+
+import argparse
+import os
+import re
+import sys
+
+# ============================================================================
+# Report files and figures
+# ============================================================================
+
+PLATFORM = "asap7"
+VARIANT = "base"
+CORNERS = ("WC", "BC")
+
+SIGNOFF_KEYS = ["cells", "macros", "area_um2", "core_um2", "utilisation",
+                "signal_nets", "unrouted"]
+for corner in CORNERS:
+    for check in ("setup", "hold"):
+        SIGNOFF_KEYS += [f"{check}_worst_{corner}", f"{check}_total_{corner}"]
+
+RUN_TIME_KEYS = ["synthesis", "layout"]
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_lines(path):
+    if not os.path.isfile(path):
+        raise ReportError(f"missing report {path}")
+    with open(path, encoding="utf-8") as handle:
+        return handle.read().splitlines()
+
+
+def read_figures(path, keys):
+    figures = {}
+    for number, line in enumerate(read_lines(path), 1):
+        if not line.strip():
+            continue
+        match = re.fullmatch(r"(\w+)\s+(-?\d+(?:\.\d+)?)", line.strip())
+        if not match:
+            raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+        figures[match.group(1)] = float(match.group(2))
+    for key in keys:
+        if key not in figures:
+            raise ReportError(f"{path}: no '{key}' line")
+    return figures
+
+
+# The router writes one entry per violation: a "violation type" line and
+# indented lines that give its nets and box. A clean run leaves the file empty.
+def count_violations(path):
+    count = 0
+    for number, line in enumerate(read_lines(path), 1):
+        if line.startswith("violation type:"):
+            count += 1
+        elif line.strip() and not line[0].isspace():
+            raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+    return count
+
+
+def unit_row(build, unit):
+    work = os.path.join(build, unit)
+    reports = os.path.join(work, "reports", PLATFORM, unit, VARIANT)
+
+    row = read_figures(os.path.join(reports, "6_signoff.rpt"), SIGNOFF_KEYS)
+    row["drc"] = count_violations(os.path.join(reports, "5_route_drc.rpt"))
+    row.update(read_figures(os.path.join(work, "run_time.txt"), RUN_TIME_KEYS))
+
+    slacks = [row[f"{check}_{kind}_{corner}"] for corner in CORNERS
+              for check in ("setup", "hold") for kind in ("worst", "total")]
+    row["pass"] = (min(slacks) >= 0 and row["drc"] == 0 and row["unrouted"] == 0)
+    return row
+
+
+# ============================================================================
+# Table
+# ============================================================================
+
+COLUMNS = [("unit", 20, "{}"), ("cells", 7, "{:.0f}"), ("area um2", 9, "{:.0f}"),
+           ("util %", 6, "{:.1f}")]
+for corner in CORNERS:
+    COLUMNS += [(f"setup {corner}", 15, None), (f"hold {corner}", 13, None)]
+COLUMNS += [("drc", 4, "{:.0f}"), ("unrouted", 8, "{:.0f}"), ("time s", 9, None),
+            ("result", 6, "{}")]
+
+
+def slack_cell(row, check, corner):
+    return f"{row[f'{check}_worst_{corner}']:.1f}/{row[f'{check}_total_{corner}']:.1f}"
+
+
+def format_row(unit, row):
+    values = [unit, row["cells"], row["area_um2"], row["utilisation"]]
+    for corner in CORNERS:
+        values += [slack_cell(row, "setup", corner), slack_cell(row, "hold", corner)]
+    values += [row["drc"], row["unrouted"],
+               f"{row['synthesis']:.0f}+{row['layout']:.0f}",
+               "pass" if row["pass"] else "MISS"]
+    cells = []
+    for (name, width, form), value in zip(COLUMNS, values):
+        text = form.format(value) if form else value
+        cells.append(text.ljust(width) if name == "unit" else text.rjust(width))
+    return " ".join(cells)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("build", help="folder of the unit layouts")
+    parser.add_argument("units", nargs="+")
+    args = parser.parse_args()
+
+    header = " ".join(name.ljust(width) if name == "unit" else name.rjust(width)
+                      for name, width, _ in COLUMNS)
+    print("Slack is worst/total in ps; time is synthesis+layout.")
+    print(header)
+    print("-" * len(header))
+
+    errors = []
+    failed = []
+    for unit in args.units:
+        try:
+            row = unit_row(args.build, unit)
+        except ReportError as error:
+            errors.append(f"{unit}: {error}")
+            print(f"{unit:<20} no figures")
+            continue
+        print(format_row(unit, row))
+        if not row["pass"]:
+            failed.append(unit)
+
+    for error in errors:
+        print(f"pnr_report: {error}", file=sys.stderr)
+    if failed:
+        print(f"pnr_report: criteria missed by {' '.join(failed)}", file=sys.stderr)
+    return 1 if errors or failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
