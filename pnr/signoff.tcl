@@ -2,11 +2,12 @@
 # signoff.tcl : per-corner slack and routing figures of a finished unit
 # ============================================================================
 
+# The flow runs this file inside a procedure, so the channel is passed on.
 set report_file $::env(REPORTS_DIR)/6_signoff.rpt
 set out [open $report_file w]
 
-proc put_figure {name value} {
-  puts $::out [format "%-20s %s" $name $value]
+proc put_figure {channel name value} {
+  puts $channel [format "%-20s %s" $name $value]
 }
 
 set block [ord::get_db_block]
@@ -37,11 +38,11 @@ foreach inst [$block getInsts] {
 set core [$block getCoreArea]
 set core_area [expr {double([$core dx]) * [$core dy] / ($microns * $microns)}]
 
-put_figure cells        $cells
-put_figure macros       $macros
-put_figure area_um2     [format "%.1f" $cell_area]
-put_figure core_um2     [format "%.1f" $core_area]
-put_figure utilisation  [format "%.1f" [expr {100.0 * $cell_area / $core_area}]]
+put_figure $out cells        $cells
+put_figure $out macros       $macros
+put_figure $out area_um2     [format "%.1f" $cell_area]
+put_figure $out core_um2     [format "%.1f" $core_area]
+put_figure $out utilisation  [format "%.1f" [expr {100.0 * $cell_area / $core_area}]]
 
 # ----------------------------------------------------------------------------
 # Slack by corner
@@ -53,8 +54,8 @@ foreach scene [get_scenes *] {
   foreach {check min_max} {setup max hold min} {
     set worst [expr {1e12 * [sta::worst_slack_scene $scene $min_max]}]
     set total [expr {1e12 * [sta::total_negative_slack_scene_cmd $scene $min_max]}]
-    put_figure "${check}_worst_$corner" [format "%.1f" $worst]
-    put_figure "${check}_total_$corner" [format "%.1f" $total]
+    put_figure $out "${check}_worst_$corner" [format "%.1f" $worst]
+    put_figure $out "${check}_total_$corner" [format "%.1f" $total]
   }
 }
 
@@ -75,8 +76,8 @@ foreach net [$block getNets] {
   }
 }
 
-put_figure signal_nets  $signal_nets
-put_figure unrouted     $unrouted
+put_figure $out signal_nets  $signal_nets
+put_figure $out unrouted     $unrouted
 
 close $out
 puts "wrote $report_file"
