@@ -15,6 +15,11 @@ set wrck_period  10000
 
 create_clock -name clk -period $clk_period [get_ports clk_i]
 
+# Port delays are budgets inside the neighbouring unit, counted from the
+# clock at its registers. They go on virtual clocks that the router aligns
+# with this unit's tree, because the neighbours sit on the same balanced tree.
+create_clock -name clk_ports -period $clk_period
+
 # Only the test-access wrapper has the wrapper clock. It is unrelated to clk
 # and every crossing goes through the two-flop synchronizers or the
 # asynchronous FIFO, so the groups are exclusive.
@@ -23,7 +28,8 @@ set wrck_outputs {}
 
 if {$unit eq "cist_wrapper"} {
   create_clock -name wrck -period $wrck_period [get_ports wrck_i]
-  set_clock_groups -asynchronous -group {clk} -group {wrck}
+  create_clock -name wrck_ports -period $wrck_period
+  set_clock_groups -asynchronous -group {clk clk_ports} -group {wrck wrck_ports}
 
   set wrck_inputs  [get_ports {wrst_ni wsi_i select_wir_i capture_wr_i shift_wr_i update_wr_i}]
   set wrck_outputs [get_ports wso_o]
@@ -48,16 +54,16 @@ set out_min  50
 
 # The resets are synchronous and reach the registers through their data
 # pins, so they are timed like any other input.
-set_input_delay  -clock clk -max $in_max  $clk_inputs
-set_input_delay  -clock clk -min $in_min  $clk_inputs
-set_output_delay -clock clk -max $out_max $clk_outputs
-set_output_delay -clock clk -min $out_min $clk_outputs
+set_input_delay  -clock clk_ports -max $in_max  $clk_inputs
+set_input_delay  -clock clk_ports -min $in_min  $clk_inputs
+set_output_delay -clock clk_ports -max $out_max $clk_outputs
+set_output_delay -clock clk_ports -min $out_min $clk_outputs
 
 if {$unit eq "cist_wrapper"} {
-  set_input_delay  -clock wrck -max [expr {0.20 * $wrck_period}] $wrck_inputs
-  set_input_delay  -clock wrck -min 50                           $wrck_inputs
-  set_output_delay -clock wrck -max [expr {0.20 * $wrck_period}] $wrck_outputs
-  set_output_delay -clock wrck -min 50                           $wrck_outputs
+  set_input_delay  -clock wrck_ports -max [expr {0.20 * $wrck_period}] $wrck_inputs
+  set_input_delay  -clock wrck_ports -min 50                           $wrck_inputs
+  set_output_delay -clock wrck_ports -max [expr {0.20 * $wrck_period}] $wrck_outputs
+  set_output_delay -clock wrck_ports -min 50                           $wrck_outputs
 }
 
 # ----------------------------------------------------------------------------
