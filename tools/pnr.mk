@@ -6,8 +6,10 @@
 # Router
 # ----------------------------------------------------------------------------
 
-# laypnr takes the command line and Tcl of openroad
-PNR_ROUTER_VARS = OPENROAD_EXE=$(shell command -v laypnr) PNR_TOOL=laypnr
+# laypnr takes the command line and Tcl of openroad. The virtual clocks of
+# the port delays follow the clock tree (align_virtual_clocks -follow).
+PNR_ROUTER_VARS = OPENROAD_EXE=$(shell command -v laypnr) PNR_TOOL=laypnr \
+                  PNR_ALIGN_VIRTUAL_CLOCKS=1
 
 # ----------------------------------------------------------------------------
 # Synthesis
