@@ -6,10 +6,11 @@
 # Router
 # ----------------------------------------------------------------------------
 
-# laypnr takes the command line and Tcl of openroad. The virtual clocks of
-# the port delays follow the clock tree (align_virtual_clocks -follow).
+# laypnr takes the command line and Tcl of openroad. The stock flow does not
+# read PNR_ALIGN_VIRTUAL_CLOCKS, so a hook after synthesis has the virtual
+# clocks of the port delays follow the clock tree.
 PNR_ROUTER_VARS = OPENROAD_EXE=$(shell command -v laypnr) PNR_TOOL=laypnr \
-                  PNR_ALIGN_VIRTUAL_CLOCKS=1
+                  POST_SYNTH_TCL=$(CURDIR)/tools/pnr_follow.tcl
 
 # ----------------------------------------------------------------------------
 # Synthesis
