@@ -63,17 +63,59 @@ def count_violations(path):
     return count
 
 
+# Ports of the routed netlist, one name per bit, and the clock ports
+def netlist_ports(path):
+    ports = set()
+    for number, line in enumerate(read_lines(path), 1):
+        match = re.match(r"\s*(input|output|inout)\b(.*);", line)
+        if not match:
+            continue
+        declared = re.fullmatch(r"\s*(?:\[(\d+):(\d+)\])?\s*\\?(\S+)\s*", match.group(2))
+        if not declared:
+            raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+        high, low, name = declared.groups()
+        if high is None:
+            ports.add(name)
+        else:
+            first, last = sorted((int(high), int(low)))
+            ports.update(f"{name}[{bit}]" for bit in range(first, last + 1))
+    if not ports:
+        raise ReportError(f"{path}: no ports")
+    return ports
+
+
+# Each data port needs a minimum and a maximum delay. The written constraints
+# give one port per command.
+def ports_without_delays(netlist, constraints):
+    ports = netlist_ports(netlist)
+    clocks = set()
+    delays = {}
+    for number, line in enumerate(read_lines(constraints), 1):
+        if line.startswith("create_clock"):
+            clocks.update(re.findall(r"get_ports \{([^}]+)\}", line))
+        elif line.startswith(("set_input_delay", "set_output_delay")):
+            match = re.search(r" -(min|max) .*\[get_ports \{([^}]+)\}\]$", line)
+            if not match:
+                raise ReportError(f"{constraints}:{number}: cannot parse '{line}'")
+            delays.setdefault(match.group(2), set()).add(match.group(1))
+    return sorted(port for port in ports - clocks if delays.get(port) != {"min", "max"})
+
+
 def unit_row(build, unit):
     work = os.path.join(build, unit)
     reports = os.path.join(work, "reports", PLATFORM, unit, VARIANT)
+    results = os.path.join(work, "results", PLATFORM, unit, VARIANT)
 
     row = read_figures(os.path.join(reports, "6_signoff.rpt"), SIGNOFF_KEYS)
     row["drc"] = count_violations(os.path.join(reports, "5_route_drc.rpt"))
+    row["undelayed"] = len(ports_without_delays(os.path.join(results, "6_final.v"),
+                                                os.path.join(results, "6_1_fill.sdc")))
     row.update(read_figures(os.path.join(work, "run_time.txt"), RUN_TIME_KEYS))
 
     slacks = [row[f"{check}_{kind}_{corner}"] for corner in CORNERS
               for check in ("setup", "hold") for kind in ("worst", "total")]
-    row["pass"] = (min(slacks) >= 0 and row["drc"] == 0 and row["unrouted"] == 0)
+    row["pass"] = (min(slacks) >= 0 and row["drc"] == 0 and row["unrouted"] == 0
+                   and row["undelayed"] == 0)
     return row
 
 
@@ -85,8 +127,8 @@ COLUMNS = [("unit", 20, "{}"), ("cells", 7, "{:.0f}"), ("area um2", 9, "{:.0f}")
            ("util %", 6, "{:.1f}")]
 for corner in CORNERS:
     COLUMNS += [(f"setup {corner}", 15, None), (f"hold {corner}", 13, None)]
-COLUMNS += [("drc", 4, "{:.0f}"), ("unrouted", 8, "{:.0f}"), ("time s", 9, None),
-            ("result", 6, "{}")]
+COLUMNS += [("drc", 4, "{:.0f}"), ("unrouted", 8, "{:.0f}"), ("no delay", 8, "{:.0f}"),
+            ("time s", 9, None), ("result", 6, "{}")]
 
 
 def slack_cell(row, check, corner):
@@ -97,7 +139,7 @@ def format_row(unit, row):
     values = [unit, row["cells"], row["area_um2"], row["utilisation"]]
     for corner in CORNERS:
         values += [slack_cell(row, "setup", corner), slack_cell(row, "hold", corner)]
-    values += [row["drc"], row["unrouted"],
+    values += [row["drc"], row["unrouted"], row["undelayed"],
                f"{row['synthesis']:.0f}+{row['layout']:.0f}",
                "pass" if row["pass"] else "MISS"]
     cells = []
@@ -115,7 +157,8 @@ def main():
 
     header = " ".join(name.ljust(width) if name == "unit" else name.rjust(width)
                       for name, width, _ in COLUMNS)
-    print("Slack is worst/total in ps; time is synthesis+layout.")
+    print("Slack is worst/total in ps. \"no delay\" counts data ports without both a minimum")
+    print("and a maximum delay. Time is synthesis+layout.")
     print(header)
     print("-" * len(header))
 
