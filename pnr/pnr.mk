@@ -16,7 +16,9 @@ pnr_work    = $(CURDIR)/$(PNR_DIR)/$(1)
 pnr_results = $(call pnr_work,$(1))/results/asap7/$(1)/base
 pnr_logs    = $(call pnr_work,$(1))/logs/asap7/$(1)/base
 
-pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# The flow is not built for parallel or keep-going make, so it gets none of
+# the flags of this make.
+pnr_flow = MAKEFLAGS= make --no-print-directory -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
              WORK_HOME=$(call pnr_work,$(1)) \
              PNR_UNIT=$(1) \
