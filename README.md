@@ -80,6 +80,7 @@ Everything runs from the repository root.
 | `make mutants` | the 36 deliberate test bugs of `dv/mutants/mutants.tsv` |
 | `make model` | Murphi models of the claim protocol and buffer handoff (outside CI) |
 | `make synth` | full-size synthesis and timing at the ASAP7 slow corner |
+| `make pnr-layout` | synthesis, layout and sign-off table of every unit (outside CI); `make pnr-<unit>` runs one |
 | `make test-full` | top-level tests at 16 clusters |
 | `make abort-full`, `make jobloss`, `make coverage-target`, `make stretch`, `make delivery`, `make campaign` | the full-size measurements below |
 | `make images` | snippets, commit logs, golden signatures and images |
@@ -113,6 +114,41 @@ The stochastic model is optimistic by about 15% against the measured 99%
 point. It counts a pair once per window, while the block reads the need mask
 when the standby buffers come free, before the verdicts of runs that just
 ended have all arrived, so some cores run a snippet they have already passed.
+
+## Layout
+
+The full-size design has about 962,000 cells, so it is laid out unit by unit.
+`make pnr-layout` synthesizes, places and routes every module that `cist_top`
+instantiates on its own, with its own macros, at the parameters of the
+16-cluster build with the wrapper. The core slice is core 63 and the cluster
+tester is cluster 15. Interface ports become one port per modport member, as
+in synthesis, and no logic is added. One flow configuration
+(`pnr/config.mk`) and one constraint file (`pnr/cist_unit.sdc`) serve every
+unit. Each unit is timed at 3000 ps on `clk` and 10,000 ps on `wrck`, at the
+slow (WC) and fast (BC) corners after extraction. Every data port has a
+maximum delay of 20% of its clock's period and a minimum delay of 50 ps.
+These delays are counted from the clock at the neighbouring registers, so they
+are set on virtual clocks that follow the unit's clock tree. The only timing
+exception is the asynchronous grouping of `clk` and `wrck`.
+
+Each unit's files are in `build/pnr/<unit>/`, with the routed netlist in
+`results/asap7/<unit>/base/6_final.v`. The table below gives the figures
+that `make pnr-layout` printed. Slack is the worst over all endpoints, and
+the total negative slack was 0 ps at both corners for every unit.
+
+| Unit | Cells | Macros | Area (um2) | Utilisation | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Unrouted nets |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `cist_core_slice` | 12,545 | 1 | 2,006 | 50.1% | 911.3 | 8.8 | 1,516.3 | 27.3 | 0 | 0 |
+| `cist_cluster_tester` | 23,622 | 4 | 9,283 | 48.5% | 883.9 | 26.9 | 1,290.5 | 5.9 | 0 | 0 |
+| `cist_regfile` | 17,575 | 1 | 3,814 | 47.1% | 1,299.2 | 56.0 | 1,522.2 | 20.7 | 0 | 0 |
+| `cist_sequencer` | 2,877 | 0 | 348 | 54.8% | 1,427.1 | 24.6 | 1,603.9 | 35.9 | 0 | 0 |
+| `cist_lib_fetch` | 3,956 | 2 | 997 | 47.7% | 1,443.6 | 31.7 | 1,604.9 | 16.3 | 0 | 0 |
+| `cist_ring_head` | 5,133 | 0 | 713 | 49.8% | 1,496.7 | 21.7 | 1,621.0 | 34.0 | 0 | 0 |
+| `cist_fault_mgr` | 11,286 | 2 | 2,976 | 46.8% | 1,412.0 | 40.6 | 1,580.0 | 41.2 | 0 | 0 |
+| `cist_wrapper` | 2,326 | 0 | 336 | 48.7% | 1,990.7 | 29.8 | 2,169.6 | 27.2 | 0 | 0 |
+
+Cells include the buffers of the layout and leave out fillers and taps. The
+whole run took 17 minutes with two units at a time on three cores each.
 
 ## Verification
 
@@ -157,7 +193,7 @@ test or run that covers each finding.
 
 | Item | Reason |
 |---|---|
-| Layout (`make pnr`), equivalence of routed netlists, gate-level test from X | not run. Timing is from synthesis only |
+| Equivalence of routed netlists, gate-level test from X | not run |
 | Area above the plan | one cluster with its four cores is about 53,000 cells against the plan's 45,000. The core slice holds two 32-byte line buffers and a registered header copy, and keeping register polarity adds an inverter after every flop |
 | Stochastic model against measurement | the model predicts 99% of pairs after 1.31 M cycles and 1.54 M were measured, because a verdict still on the ring when the need mask is read lets a core run a snippet it has just passed |
 | Loose cycle limits | the image builder sets 8 x retire count + 4000 cycles, 2.3 to 4.6 times the measured runs, which delays hang detection |
