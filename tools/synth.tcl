@@ -19,6 +19,7 @@ array set setting {
   resets     {}
   units      {}
   threads    1
+  stages     {}
   out        {}
   log        {}
 }
@@ -105,7 +106,11 @@ read_sdc $setting(sdc)
 
 # High effort met the clock at full size where the default effort missed it by
 # 1 ps, for under twice the run time.
-synthesize -effort high
+set synth_options {-effort high}
+if {$setting(stages) ne ""} {
+  lappend synth_options -stages $setting(stages)
+}
+synthesize {*}$synth_options
 
 write_netlist $out/$setting(top).v
 report_results > $out/results.txt

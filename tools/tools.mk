@@ -16,3 +16,9 @@ SYNTH_RUN     = gatesyn tools/synth.tcl
 
 # Random start state of one module: $(call SIM_RANDOM_START,SEED,MODULE)
 SIM_RANDOM_START = --two-state=random:$(1) --two-state-module $(2)
+
+# Equivalence of a unit netlist with its RTL (script in tools/)
+EQV_RUN       = tools/eqv.sh
+
+# Gate-level simulation with the cell models: no timing, no timing checks
+GATE_SIM_FLAGS = -nospecify
