@@ -101,6 +101,8 @@ clean:
 # ============================================================================
 
 include syn/synth.mk
+-include syn/eqv.mk
+-include dv/gate/gate.mk
 
 synth:
 	@test -d "$(SYN_LIB_DIR)" || { echo "synth: no ASAP7 libraries in '$(SYN_LIB_DIR)' (set FLOW_HOME)"; exit 1; }

@@ -1,0 +1,107 @@
+# ============================================================================
+# eqv.mk : equivalence of each unit netlist with its RTL
+# ============================================================================
+
+EQV_UNITS := cist_core_slice cist_cluster_tester cist_regfile cist_sequencer \
+             cist_lib_fetch cist_ring_head cist_fault_mgr cist_wrapper
+
+EQV_DIR     := build/eqv
+EQV_THREADS ?= 3
+EQV_BUDGET  ?= 3600
+
+# Unit constraints of the layout where they are present, else the top's
+EQV_SDC ?= $(firstword $(wildcard pnr/cist_unit.sdc) $(SYN_SDC))
+
+# ----------------------------------------------------------------------------
+# Units
+# ----------------------------------------------------------------------------
+
+# Parameters as cist_top sets them at 16 clusters with the wrapper, taking
+# the last cluster and its last core, as in the layout
+EQV_PARAMS_cist_core_slice     := CORE_ID=63
+EQV_PARAMS_cist_cluster_tester := CLUSTER_ID=15
+EQV_PARAMS_cist_regfile        := NUM_CLUSTERS=16 WRAPPER_EN=1
+EQV_PARAMS_cist_sequencer      := NUM_CLUSTERS=16
+EQV_PARAMS_cist_lib_fetch      :=
+EQV_PARAMS_cist_ring_head      := NUM_CLUSTERS=16
+EQV_PARAMS_cist_fault_mgr      := NUM_CLUSTERS=16
+EQV_PARAMS_cist_wrapper        :=
+
+EQV_CLOCKS_DEFAULT      := clk_i
+EQV_CLOCKS_cist_wrapper := clk_i wrck_i
+
+EQV_RESETS_cist_core_slice     := sys_rst_ni rst_ni
+EQV_RESETS_cist_cluster_tester := sys_rst_ni rst_ni
+EQV_RESETS_cist_regfile        := rst_ni
+EQV_RESETS_cist_sequencer      := rst_ni
+EQV_RESETS_cist_lib_fetch      := sys_rst_ni rst_ni
+EQV_RESETS_cist_ring_head      := rst_ni
+EQV_RESETS_cist_fault_mgr      := rst_ni
+EQV_RESETS_cist_wrapper        := wrst_ni rst_ni
+
+EQV_MACROS := fakeram7_64x256 fakeram7_128x64 fakeram_256x128 fakeram_256x64 \
+              fakeregfile_64x64 fakeregfile_128x64
+
+# Routed netlist and synthesis stages that the layout leaves for a unit
+eqv_layout = build/pnr/$(1)/results/asap7/$(1)/base
+
+eqv_settings = 'unit=$(1)' \
+               'file_list=$(SYN_FILE_LIST)' \
+               'libs=$(SYN_CELL_LIBS)' \
+               'macros=$(EQV_MACROS)' \
+               'clocks=$(or $(EQV_CLOCKS_$(1)),$(EQV_CLOCKS_DEFAULT))' \
+               'params=$(EQV_PARAMS_$(1))' \
+               'threads=$(EQV_THREADS)' \
+               'budget=$(EQV_BUDGET)'
+
+# ----------------------------------------------------------------------------
+# Routed netlists
+# ----------------------------------------------------------------------------
+
+define eqv_routed_rule
+pnr-eqv-$(1):
+	@test -s $(call eqv_layout,$(1))/6_final.v || \
+	  { echo "pnr-eqv-$(1): no routed netlist at $(call eqv_layout,$(1))/6_final.v (run make pnr-$(1) first)"; exit 1; }
+	@$(EQV_RUN) $(call eqv_settings,$(1)) \
+	  'netlist=$(call eqv_layout,$(1))/6_final.v' \
+	  'stages=$(call eqv_layout,$(1))/1_0_stages' \
+	  'work=$(EQV_DIR)/routed/$(1)'
+
+.PHONY: pnr-eqv-$(1)
+endef
+
+$(foreach unit,$(EQV_UNITS),$(eval $(call eqv_routed_rule,$(unit))))
+
+# Every unit is checked even if one fails
+pnr-eqv:
+	@$(MAKE) --no-print-directory -k $(addprefix pnr-eqv-,$(EQV_UNITS))
+
+# ----------------------------------------------------------------------------
+# Synthesized netlists, without a layout
+# ----------------------------------------------------------------------------
+
+define eqv_synth_rule
+synth-eqv-$(1):
+	@test -d "$(SYN_LIB_DIR)" || { echo "synth-eqv-$(1): no ASAP7 libraries in '$(SYN_LIB_DIR)' (set FLOW_HOME)"; exit 1; }
+	@mkdir -p $(EQV_DIR)/synth/$(1)
+	@DESIGN_NAME=$(1) $(SYNTH_RUN) 'top=$(1)' 'params=$(EQV_PARAMS_$(1))' 'file_list=$(SYN_FILE_LIST)' \
+	  'sdc=$(EQV_SDC)' 'cell_libs=$(SYN_CELL_LIBS)' 'macro_libs=$(SYN_MACRO_LIBS)' \
+	  'dont_use=$(SYN_DONT_USE)' 'resets=$(EQV_RESETS_$(1))' 'threads=$(EQV_THREADS)' \
+	  'stages=$(EQV_DIR)/synth/$(1)/stages' 'out=$(EQV_DIR)/synth/$(1)' \
+	  'log=$(EQV_DIR)/synth/$(1)/synth.log' \
+	  > $(EQV_DIR)/synth/$(1)/summary.log 2>$(EQV_DIR)/synth/$(1)/synth.log \
+	  || { tail -n 20 $(EQV_DIR)/synth/$(1)/synth.log; exit 1; }
+	@$(EQV_RUN) $(call eqv_settings,$(1)) \
+	  'netlist=$(EQV_DIR)/synth/$(1)/$(1).v' \
+	  'stages=$(EQV_DIR)/synth/$(1)/stages' \
+	  'work=$(EQV_DIR)/synth-check/$(1)'
+
+.PHONY: synth-eqv-$(1)
+endef
+
+$(foreach unit,$(EQV_UNITS),$(eval $(call eqv_synth_rule,$(unit))))
+
+synth-eqv:
+	@$(MAKE) --no-print-directory -k $(addprefix synth-eqv-,$(EQV_UNITS))
+
+.PHONY: pnr-eqv synth-eqv
