@@ -14,8 +14,9 @@ SYN_SDC       := syn/cist_top.sdc
 SYN_RESETS    := sys_rst_ni mgr_rst_ni
 SYN_THREADS   ?= $(shell nproc)
 
-# Reduced sizes report into a folder of their own
-SYN_DIR ?= build/synth$(if $(filter-out 16,$(SYN_CLUSTERS)),/clusters$(SYN_CLUSTERS))
+# Reduced sizes and the build without the wrapper report into folders of
+# their own
+SYN_DIR ?= build/synth$(if $(filter-out 16,$(SYN_CLUSTERS)),/clusters$(SYN_CLUSTERS))$(if $(filter 0,$(SYN_WRAPPER)),-nowrapper)
 
 # Units whose cell counts are listed
 SYN_UNITS := cist_core_slice cist_cluster_tester cist_regfile cist_sequencer \

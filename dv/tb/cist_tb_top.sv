@@ -203,12 +203,19 @@ module cist_tb_top
   // --------------------------------------------------------------------------
   // The library ID width is not fixed at the ports, so the testbench keeps a
   // wider bus and expects zero in the unused bits.
+  //
+  // The synthesized netlist has no parameters, so CIST_NETLIST builds it
+  // without them.
   /* verilator lint_off WIDTHEXPAND */
   /* verilator lint_off WIDTHTRUNC */
+`ifdef CIST_NETLIST
+  cist_top dut (
+`else
   cist_top #(
       .NUM_CLUSTERS(NUM_CLUSTERS),
       .WRAPPER_EN  (WRAPPER_EN)
   ) dut (
+`endif
       .clk_i(clk),
       .sys_rst_ni(sys_rst_n),
       .mgr_rst_ni(mgr_rst_n),
