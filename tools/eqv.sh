@@ -3,16 +3,16 @@
 # eqv.sh : eqcheck proof of a unit netlist against its RTL
 # ============================================================================
 # Usage: tools/eqv.sh unit=NAME netlist=FILE work=DIR file_list=FILE
-#                     libs='LIB..' macros='MODULE..' clocks='PORT..'
+#                     libs='LIB..' macro_libs='LIB..' clocks='PORT..'
 #                     [params='NAME=VALUE..'] [stages=DIR] [budget=SECONDS]
 #                     [threads=N]
 set -eu -o pipefail
 
-declare -A setting=([params]= [macros]= [stages]= [budget]=3600 [threads]=1)
+declare -A setting=([params]= [macro_libs]= [stages]= [budget]=3600 [threads]=1)
 for word in "$@"; do
   key=${word%%=*}
   case $key in
-    unit | netlist | work | file_list | libs | macros | clocks | params | stages | budget | threads)
+    unit | netlist | work | file_list | libs | macro_libs | clocks | params | stages | budget | threads)
       setting[$key]=${word#*=} ;;
     *)
       echo "eqv.sh: unknown setting '$word'" >&2
@@ -40,18 +40,20 @@ fi
 rm -rf "$work"
 mkdir -p "$work/in" "$work/out"
 
-# Reference at the unit's parameters, macros as boxes
-read_options="-top $unit"
+# Reference at the unit's parameters. The macros come from their Liberty
+# files, so that both designs hold them as the same pin-level boxes.
+commands=()
+if [[ -n ${setting[macro_libs]} ]]; then
+  commands+=("read_liberty ${setting[macro_libs]}")
+fi
+commands+=("read_rtl -top $unit")
 for param in ${setting[params]}; do
-  read_options+=" -parameter $param"
-done
-for macro in ${setting[macros]}; do
-  read_options+=" -blackbox $macro"
+  commands+=("read_rtl -parameter $param")
 done
 files=$(awk '$1 == "-f" { while ((getline line < $2) > 0) print line; next } { print }' \
   "${setting[file_list]}" | sed 's/#.*//; s,//.*,,' | xargs)
-if ! gatesyn -e "read_rtl $read_options {$files}" \
-    "write_reference -findings $work/in/ref.found $work/in/ref.v" >"$work/out/ref.log" 2>&1; then
+commands+=("read_rtl {$files}" "write_reference -findings $work/in/ref.found $work/in/ref.v")
+if ! gatesyn -e "${commands[@]}" >"$work/out/ref.log" 2>&1; then
   tail -n 20 "$work/out/ref.log" >&2
   echo "$unit: the reference could not be written" >&2
   exit 4
@@ -77,10 +79,9 @@ quote_list() {
 # Job
 # ----------------------------------------------------------------------------
 
-read -r -a libs <<<"${setting[libs]}"
+read -r -a libs <<<"${setting[libs]} ${setting[macro_libs]}"
 read -r -a clocks <<<"${setting[clocks]}"
 
-# Physical cells of the layout carry no logic and have no Liberty entry.
 # A unit with two clocks needs the control rule off, which leaves glitches
 # and crossings unchecked by this proof.
 {
@@ -97,10 +98,9 @@ read -r -a clocks <<<"${setting[clocks]}"
   if ((${#clocks[@]} > 1)); then
     echo "control_rule: off"
   fi
-  if grep -qE '^\s*(TAPCELL|FILLER|DECAP)[A-Za-z0-9_]*\s' "$work/in/net.v"; then
-    echo "ignored_cells: ['TAPCELL_ASAP7_75t_R', 'FILLERxp5_ASAP7_75t_R', 'FILLER_ASAP7_75t_R', 'DECAPx1_ASAP7_75t_R', 'DECAPx2_ASAP7_75t_R', 'DECAPx4_ASAP7_75t_R', 'DECAPx6_ASAP7_75t_R', 'DECAPx10_ASAP7_75t_R']"
+  if [[ -n $hints ]]; then
+    echo "$hints"
   fi
-  [[ -n $hints ]] && echo "$hints"
   echo "threads: ${setting[threads]}"
   echo "budget_wall_s: ${setting[budget]}"
   echo "log_file: out/check.log"
