@@ -39,16 +39,13 @@ EQV_RESETS_cist_ring_head      := rst_ni
 EQV_RESETS_cist_fault_mgr      := rst_ni
 EQV_RESETS_cist_wrapper        := wrst_ni rst_ni
 
-EQV_MACROS := fakeram7_64x256 fakeram7_128x64 fakeram_256x128 fakeram_256x64 \
-              fakeregfile_64x64 fakeregfile_128x64
-
 # Routed netlist and synthesis stages that the layout leaves for a unit
 eqv_layout = build/pnr/$(1)/results/asap7/$(1)/base
 
 eqv_settings = 'unit=$(1)' \
                'file_list=$(SYN_FILE_LIST)' \
                'libs=$(SYN_CELL_LIBS)' \
-               'macros=$(EQV_MACROS)' \
+               'macro_libs=$(SYN_MACRO_LIBS)' \
                'clocks=$(or $(EQV_CLOCKS_$(1)),$(EQV_CLOCKS_DEFAULT))' \
                'params=$(EQV_PARAMS_$(1))' \
                'threads=$(EQV_THREADS)' \
