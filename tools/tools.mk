@@ -22,3 +22,6 @@ EQV_RUN       = tools/eqv.sh
 
 # Gate-level simulation with the cell models: no timing, no timing checks
 GATE_SIM_FLAGS = -nospecify
+
+# Random start state of the cell flip-flops: $(call GATE_RANDOM_START,SEED)
+GATE_RANDOM_START = -initreg random:$(1)
