@@ -14,9 +14,7 @@ GATE_RTL      := $(shell awk '$$1 == "-f" { while ((getline line < $$2) > 0) pri
 GATE_NETLIST        := build/synth/clusters$(GATE_CLUSTERS)/cist_top.v
 GATE_NETLIST_NOWRAP := build/synth/clusters$(GATE_CLUSTERS)-nowrapper/cist_top.v
 
-# A random start state runs the simulator at its plain pace, which is slower
-# than the four-state runs
-GATE_TIMEOUT ?= 3600
+GATE_TIMEOUT ?= 1800
 
 gate_files = $(GATE_SIM_FLAGS) -DCIST_NETLIST $(GATE_CELLS) $(1) -f $(MACRO_F) -f dv/tests/tb.f
 
@@ -36,12 +34,13 @@ $(GATE_NETLIST_NOWRAP): $(GATE_RTL) $(SYN_SDC) syn/synth.mk
 # Tests
 # ============================================================================
 
-# One epoch end to end, from a random start state as in silicon
+# One epoch end to end, with the flip-flops of the cells starting at random
+# values as in silicon
 gate-smoke: $(GATE_NETLIST_NOWRAP) images
 	@test -d "$(GATE_CELL_DIR)" || { echo "gate-smoke: no ASAP7 cell models in '$(GATE_CELL_DIR)'"; exit 1; }
 	@CHECK_TIMEOUT=$(GATE_TIMEOUT) $(CHECK) $@ $(SIM_RUN) $(call gate_files,$(GATE_NETLIST_NOWRAP)) dv/tests/t_smoke.sv \
 	  $(SIM_TOP) t_smoke $(SIM_SEED) 1 $(SIM_PARAM)NUM_CLUSTERS=$(GATE_CLUSTERS) \
-	  $(call SIM_RANDOM_START,1,cist_top) +lib=$(TB_LIB)
+	  $(call GATE_RANDOM_START,1) +lib=$(TB_LIB)
 
 # Every control output known after the reset sequence, from X
 gate-xreset: $(GATE_NETLIST)
