@@ -22,9 +22,9 @@ module t_gate_xreset #(
   // --------------------------------------------------------------------------
   // Checks
   // --------------------------------------------------------------------------
-  bit                     checking = 1'b0;
-  longint unsigned        first_unknown[string];
-  int unsigned            unknown_cycles[string];
+  bit              checking = 1'b0;
+  longint unsigned first_unknown   [string];
+  int unsigned     unknown_cycles  [string];
 
   function automatic void expect_known(string name, logic [63:0] value);
     tb_check(!$isunknown(value), $sformatf("%s is %b", name, value));
@@ -102,9 +102,10 @@ module t_gate_xreset #(
     end
     checking = 1'b0;
 
-    foreach (first_unknown[name])
+    foreach (first_unknown[name]) begin
       $display("unknown: %s from cycle %0d, in %0d cycles", name, first_unknown[name],
                unknown_cycles[name]);
+    end
     tb_finish();
   end
 

@@ -208,14 +208,12 @@ module cist_tb_top
   // without them.
   /* verilator lint_off WIDTHEXPAND */
   /* verilator lint_off WIDTHTRUNC */
-`ifdef CIST_NETLIST
-  cist_top dut (
-`else
   cist_top #(
+`ifndef CIST_NETLIST
       .NUM_CLUSTERS(NUM_CLUSTERS),
       .WRAPPER_EN  (WRAPPER_EN)
-  ) dut (
 `endif
+  ) dut (
       .clk_i(clk),
       .sys_rst_ni(sys_rst_n),
       .mgr_rst_ni(mgr_rst_n),
