@@ -57,6 +57,7 @@ eqv_settings = 'unit=$(1)' \
 
 define eqv_routed_rule
 pnr-eqv-$(1):
+	@rm -rf $(EQV_DIR)/routed/$(1)
 	@test -s $(call eqv_layout,$(1))/6_final.v || \
 	  { echo "pnr-eqv-$(1): no routed netlist at $(call eqv_layout,$(1))/6_final.v (run make pnr-$(1) first)"; exit 1; }
 	@$(EQV_RUN) $(call eqv_settings,$(1)) \
@@ -69,9 +70,15 @@ endef
 
 $(foreach unit,$(EQV_UNITS),$(eval $(call eqv_routed_rule,$(unit))))
 
-# Every unit is checked even if one fails
+# Every unit is checked even if one fails, then all results are listed
+eqv_summary = for unit in $(EQV_UNITS); do \
+                cut -c1-66 $(EQV_DIR)/$(1)/$$unit/out/result.txt 2>/dev/null || \
+                printf '%-22s %s\n' $$unit "NOT RUN"; \
+              done
+
 pnr-eqv:
-	@$(MAKE) --no-print-directory -k $(addprefix pnr-eqv-,$(EQV_UNITS))
+	@$(MAKE) --no-print-directory -k $(addprefix pnr-eqv-,$(EQV_UNITS)); status=$$?; \
+	 echo; $(call eqv_summary,routed); exit $$status
 
 # ----------------------------------------------------------------------------
 # Synthesized netlists, without a layout
@@ -79,6 +86,7 @@ pnr-eqv:
 
 define eqv_synth_rule
 synth-eqv-$(1):
+	@rm -rf $(EQV_DIR)/synth-check/$(1)
 	@test -d "$(SYN_LIB_DIR)" || { echo "synth-eqv-$(1): no ASAP7 libraries in '$(SYN_LIB_DIR)' (set FLOW_HOME)"; exit 1; }
 	@mkdir -p $(EQV_DIR)/synth/$(1)
 	@DESIGN_NAME=$(1) $(SYNTH_RUN) 'top=$(1)' 'params=$(EQV_PARAMS_$(1))' 'file_list=$(SYN_FILE_LIST)' \
@@ -99,6 +107,7 @@ endef
 $(foreach unit,$(EQV_UNITS),$(eval $(call eqv_synth_rule,$(unit))))
 
 synth-eqv:
-	@$(MAKE) --no-print-directory -k $(addprefix synth-eqv-,$(EQV_UNITS))
+	@$(MAKE) --no-print-directory -k $(addprefix synth-eqv-,$(EQV_UNITS)); status=$$?; \
+	 echo; $(call eqv_summary,synth-check); exit $$status
 
 .PHONY: pnr-eqv synth-eqv
