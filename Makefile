@@ -28,6 +28,10 @@ help:
 	@echo "make formal    formal proofs and their assertions in simulation"
 	@echo "make mutants   the deliberate test bugs of the mutant table"
 	@echo "make synth     full-size synthesis and timing"
+	@echo "make pnr-eqv   routed unit netlists proved equal to their RTL"
+	@echo "make synth-eqv unit netlists synthesized alone proved equal to their RTL"
+	@echo "make gate-smoke, gate-xreset"
+	@echo "               one-cluster netlist: top-level tests, outputs known after reset"
 	@echo "make model     Murphi models of the claim protocol and buffer handoff"
 	@echo "make ci        lint, test, elab, mutants, coverage and formal, with a summary"
 
