@@ -29,6 +29,10 @@ help:
 	@echo "make mutants   the deliberate test bugs of the mutant table"
 	@echo "make mutant-eqv-m35  wrapper mutant m35 proved equal on free clocks"
 	@echo "make synth     full-size synthesis and timing"
+	@echo "make pnr-eqv   routed unit netlists proved equal to their RTL"
+	@echo "make synth-eqv unit netlists synthesized alone proved equal to their RTL"
+	@echo "make gate-smoke, gate-xreset"
+	@echo "               one-cluster netlist: top-level tests, outputs known after reset"
 	@echo "make model     Murphi models of the claim protocol and buffer handoff"
 	@echo "make ci        lint, test, elab, mutants, coverage and formal, with a summary"
 
@@ -102,6 +106,8 @@ clean:
 # ============================================================================
 
 include syn/synth.mk
+-include syn/eqv.mk
+-include dv/gate/gate.mk
 
 synth:
 	@test -d "$(SYN_LIB_DIR)" || { echo "synth: no ASAP7 libraries in '$(SYN_LIB_DIR)' (set FLOW_HOME)"; exit 1; }

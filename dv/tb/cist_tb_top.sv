@@ -203,11 +203,16 @@ module cist_tb_top
   // --------------------------------------------------------------------------
   // The library ID width is not fixed at the ports, so the testbench keeps a
   // wider bus and expects zero in the unused bits.
+  //
+  // The synthesized netlist has no parameters, so CIST_NETLIST builds it
+  // without them.
   /* verilator lint_off WIDTHEXPAND */
   /* verilator lint_off WIDTHTRUNC */
   cist_top #(
+`ifndef CIST_NETLIST
       .NUM_CLUSTERS(NUM_CLUSTERS),
       .WRAPPER_EN  (WRAPPER_EN)
+`endif
   ) dut (
       .clk_i(clk),
       .sys_rst_ni(sys_rst_n),
