@@ -154,12 +154,14 @@ module cist_fault_mgr_map
       end
     end
 
+    // The request is held off in reset, because the registers that drive
+    // it are still unknown at the first reset edge
     cist_ram_1rw #(
         .WORDS(LIB_ENTRIES),
         .WIDTH(MAP_W)
     ) u_ram (
         .clk_i  (clk_i),
-        .req_i  (ram_req[m]),
+        .req_i  (ram_req[m] && rst_ni),
         .we_i   (ram_we[m]),
         .addr_i (ram_addr[m]),
         .wdata_i(ram_wdata[m]),
