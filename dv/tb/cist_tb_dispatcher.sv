@@ -31,6 +31,8 @@ module cist_tb_dispatcher
   abort_plan_e     abort_plan            [NUM_CORES];
   int unsigned     abort_delay           [NUM_CORES];
   int unsigned     abort_repeat          [NUM_CORES];
+  // Grant is driven no earlier than this cycle and sampled by the block one cycle later
+  longint unsigned grant_from            [NUM_CORES];
 
   // --------------------------------------------------------------------------
   // Results
@@ -73,6 +75,7 @@ module cist_tb_dispatcher
       abort_plan[c]   = ABORT_NONE;
       abort_delay[c]  = 0;
       abort_repeat[c] = 0;
+      grant_from[c]   = 0;
     end
   end
 
@@ -261,7 +264,7 @@ module cist_tb_dispatcher
         // Claim handshake
         if (!claim_gnt_o[c]) begin
           // A planned drain abort waits for a grant with traffic in flight
-          if (claim_req_i[c] && !busy && queue[c].size() == 0 &&
+          if (claim_req_i[c] && !busy && queue[c].size() == 0 && cycle >= grant_from[c] &&
               !(abort_plan[c] == ABORT_DRAIN && abort_repeat[c] > 0 &&
                 core_cfg(
                   c
