@@ -2,7 +2,7 @@
 # ctl_epoch.mk : window rotation and epoch tests of cist_top
 # ============================================================================
 
-EPOCH_TESTS := t_rotation t_epochs
+EPOCH_TESTS := t_rotation t_epochs t_rotate_bind
 EPOCH_BUILD ?= build/v3b
 
 # ============================================================================
