@@ -37,7 +37,7 @@ The findings of the first review are listed below.
      - A core is granted and still draining or initialising when the window rotates. The old buffer does not count it, reports free and is refilled, or the run takes code, header and template from different snippets.
      - high
      - The run binds to the active buffer in its grant cycle and stays counted until release or abort. Header, code and template come from the bound buffer.
-     - ``make model`` (cist_buffer), ``unit-cluster``, ``t_rotation`` (a core draining and one in INIT at the rotation)
+     - ``make model`` (cist_buffer), ``unit-cluster``, ``t_rotation`` (a core draining and one in INIT at the rotation), ``t_rotate_bind`` (grant first sampled in the cycle the rotate command reaches the cluster, and one cycle before and after it)
    * - R2
      - The last AW or AR of a job is presented but not accepted when grant rises. Holding it withdraws VALID and the core reset loses the job's store.
      - high

@@ -65,6 +65,8 @@ The top-level tests are listed below. All of them run with one cluster.
    ``t_log_full``             syndrome log overflow, with the oldest entries kept in order
    ``t_epochs``               epoch open, close, reopen and the pass maps
    ``t_rotation``             window rotation, buffer binding and need masks
+   ``t_rotate_bind``          a grant first sampled in the cycle a rotate command reaches the
+                              cluster, and one cycle before and after it
    ``t_wrapper_flow``         production test through the serial port alone
    ``t_wrapper_resets``       wrapper and manager resets alone, and their collisions
    ``t_nowrapper``            the build with ``WRAPPER_EN = 0``
@@ -72,6 +74,52 @@ The top-level tests are listed below. All of them run with one cluster.
 
 The target measurements ``t_jobloss``, ``t_coverage`` and ``t_stretch`` run
 for millions of cycles and are left out of the coverage run.
+
+``t_rotate_bind`` races the grant of two cores against a window rotation.
+The dispatcher model holds every grant while the first window of an epoch is
+open, so that cores 0 and 1 wait with their claim requests high. Two probes
+are bound into the design. One sees the ring head take a rotate command, and
+it is read on the falling clock edge before the head takes it. The other
+records every rotation and every bind of the cluster, and counts the cycles
+in which ``rotate`` and ``bind_any`` of ``cist_cluster_sched`` are both high,
+the event of ``c_rotate_bind``. The first rotation of the epoch needs no
+window timer and gives the latency from the head to the cluster (two cycles).
+When the second rotate command is taken, the grants of both cores are driven
+so that the block first samples them at that rotation plus an offset. Each
+offset runs in an epoch of its own. The test fails when a grant, the last
+bind or the count of binds in a rotate cycle is not where the offset puts it.
+
+Core 0 runs fault-free and core 1 has a stuck write-back bit for this run
+alone, so that the race gives one PASS and one FIRST verdict. The expected
+outcome of each offset is listed below.
+
+.. table:: Grant offsets of ``t_rotate_bind``
+
+   ======  ============  ==================================  =============================================
+   Offset  Bound buffer  Cover point                         Library port
+   ======  ============  ==================================  =============================================
+   -1      old           ``c_rotate_bound``                  next image read after both claims have ended
+   0       old           ``c_rotate_bind``, counted once     next image read after both claims have ended
+   +1      new           none                                not checked, the old buffer is free
+   ======  ============  ==================================  =============================================
+
+The core models check that code, boot address and template came from one
+image, and a PASS on core 0 shows that the golden signature came from the
+same image. Once both racers have released, and before any other core is
+granted, the current pass rows of both snippets and the syndrome log are read
+over APB and compared with the reference model. The row of the bound snippet
+must hold core 0 alone, the other row must be empty, and the log must hold
+exactly one FIRST entry, of core 1 on the bound snippet. The epoch is then
+completed with every core released and checked as in the other tests. The
+old buffer is observed at the library port, because the next image can only
+be read once every standby buffer is free. On the fixed seed the first read
+after the rotation came 11 cycles after the later of the two claim requests
+fell at offsets -1 and 0, and 12 cycles after the rotation at offset +1.
+
+The specification does not list a grant in the rotate cycle among the
+collisions of its section 11. The outcome at offset 0 follows finding R1 of
+the design review record, so the run is bound to the buffer that is active in
+the grant cycle, which is still the old one.
 
 3 Features
 ==========
@@ -120,7 +168,7 @@ point is measured by line and branch coverage alone.
                                                                                                    ``c_close_software``,
                                                                                                    ``c_ready_closed``
    windows and rotation                          9.2           ``unit-seq-fm``, ``unit-cluster``,  ``c_rotate_unbound``,
-                                                               ``t_rotation``                      ``c_rotate_bound``,
+                                                               ``t_rotation``, ``t_rotate_bind``   ``c_rotate_bound``,
                                                                                                    ``c_rotate_bound3``,
                                                                                                    ``c_rotate_bind``, ``c_stale_guard``
    retry queue                                   9.3           ``unit-seq-fm``, ``t_faults``,      ``c_retry_queued``,
@@ -162,7 +210,7 @@ of the specification are mapped below to their tests and cover points.
    a job request in the last cycle of RUN          ``t_abort``, ``unit-core-slice``    ``c_abort_run_last``
    a job request in END                            ``t_abort_corners``, ``t_resets``   ``c_abort_end``
    a grant after the request lost its reason       ``t_epochs``, ``t_resets``          ``c_grant_unwanted``
-   a bind in the cycle of the rotate command       none yet                            ``c_rotate_bind``
+   a bind in the cycle of the rotate command       ``t_rotate_bind``                   ``c_rotate_bind``
    a first failure finds the retry queue full      none yet                            ``c_retry_full``
    a queued retry whose image has gone bad         ``t_retry_bad``, ``t_faults``       ``c_retry_drop``
    free reports before a rotate comes back         every top-level test                ``c_stale_guard``
@@ -327,7 +375,6 @@ The open holes are listed below with the test that would close each.
    cycle count saturation in the compactor       a core slice run that hangs at the largest cycle limit of
                                                  4,194,303 cycles
    wrapper image cut, ``c_wrap_cut``             ``t_wrapper_resets``, once its assertion failure is fixed
-   ``c_rotate_bind``                             a grant held back until the rotate command reaches the stop
    ``c_retry_full``                              sixteen snippets with first failures queued before any retry
                                                  runs
    software and verdict quarantine in one cycle  a QUAR_SET timed to the cycle of a PERMANENT verdict
