@@ -731,6 +731,7 @@ The outcome of requests that meet on one resource is listed below.
    verdict and APB read of one pass bitmap row     order free, the read returns either value
    two verdicts for one bitmap row                 applied in arrival order, both recorded
    first failure in the cycle of a retry pop       order free, queue judged before or after the pop
+   grant sampled in the cycle of a rotate command  the run binds to the buffer active before the rotate
    ==============================================  ===================================================
 
 12 Test-access wrapper
