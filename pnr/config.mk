@@ -56,6 +56,16 @@ export ADDITIONAL_LIBS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# Units whose macros are fenced one halo inside the core and then aligned
+# with the M5 power straps, because the placer left supply pin ends of the
+# banks partly under a strap and the power grid dropped those vias
+MACRO_ALIGN_UNITS = cist_cluster_tester
+
+ifneq ($(filter $(PNR_UNIT),$(MACRO_ALIGN_UNITS)),)
+export PRE_MACRO_PLACE_TCL  = $(PNR_ROOT)/pnr/macro_fence.tcl
+export POST_MACRO_PLACE_TCL = $(PNR_ROOT)/pnr/macro_align.tcl
+endif
+
 # ----------------------------------------------------------------------------
 # Corners
 # ----------------------------------------------------------------------------
