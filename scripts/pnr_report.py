@@ -31,7 +31,7 @@ class ReportError(Exception):
 
 def read_lines(path):
     if not os.path.isfile(path):
-        raise ReportError(f"missing report {path}")
+        raise ReportError(f"missing file {path}")
     with open(path, encoding="utf-8") as handle:
         return handle.read().splitlines()
 
@@ -61,6 +61,15 @@ def count_violations(path):
         elif line.strip() and not line[0].isspace():
             raise ReportError(f"{path}:{number}: cannot parse '{line}'")
     return count
+
+
+# The power grid step warns once for each crossing where a via finds no room
+# (PDN-0110, "No via inserted between M4 and M5 at ...") and once for each
+# crossing where it takes the vias out again (PDN-0195, "Removing 2 via(s)
+# between M4 and M5 at ..."). Either leaves that crossing unconnected.
+def missing_vias(path):
+    return sum(1 for line in read_lines(path)
+               if re.search(r"\bPDN-0(110|195)\b", line))
 
 
 # Ports of the routed netlist, one name per bit, and the clock ports
@@ -105,9 +114,11 @@ def unit_row(build, unit):
     work = os.path.join(build, unit)
     reports = os.path.join(work, "reports", PLATFORM, unit, VARIANT)
     results = os.path.join(work, "results", PLATFORM, unit, VARIANT)
+    logs = os.path.join(work, "logs", PLATFORM, unit, VARIANT)
 
     row = read_figures(os.path.join(reports, "6_signoff.rpt"), SIGNOFF_KEYS)
     row["drc"] = count_violations(os.path.join(reports, "5_route_drc.rpt"))
+    row["no_via"] = missing_vias(os.path.join(logs, "2_4_floorplan_pdn.log"))
     row["undelayed"] = len(ports_without_delays(os.path.join(results, "6_final.v"),
                                                 os.path.join(results, "6_1_fill.sdc")))
     row.update(read_figures(os.path.join(work, "run_time.txt"), RUN_TIME_KEYS))
@@ -115,7 +126,7 @@ def unit_row(build, unit):
     slacks = [row[f"{check}_{kind}_{corner}"] for corner in CORNERS
               for check in ("setup", "hold") for kind in ("worst", "total")]
     row["pass"] = (min(slacks) >= 0 and row["drc"] == 0 and row["unrouted"] == 0
-                   and row["undelayed"] == 0)
+                   and row["undelayed"] == 0 and row["no_via"] == 0)
     return row
 
 
@@ -128,7 +139,7 @@ COLUMNS = [("unit", 20, "{}"), ("cells", 7, "{:.0f}"), ("area um2", 9, "{:.0f}")
 for corner in CORNERS:
     COLUMNS += [(f"setup {corner}", 15, None), (f"hold {corner}", 13, None)]
 COLUMNS += [("drc", 4, "{:.0f}"), ("unrouted", 8, "{:.0f}"), ("no delay", 8, "{:.0f}"),
-            ("time s", 9, None), ("result", 6, "{}")]
+            ("no via", 6, "{:.0f}"), ("time s", 9, None), ("result", 6, "{}")]
 
 
 def slack_cell(row, check, corner):
@@ -139,7 +150,7 @@ def format_row(unit, row):
     values = [unit, row["cells"], row["area_um2"], row["utilisation"]]
     for corner in CORNERS:
         values += [slack_cell(row, "setup", corner), slack_cell(row, "hold", corner)]
-    values += [row["drc"], row["unrouted"], row["undelayed"],
+    values += [row["drc"], row["unrouted"], row["undelayed"], row["no_via"],
                f"{row['synthesis']:.0f}+{row['layout']:.0f}",
                "pass" if row["pass"] else "MISS"]
     cells = []
@@ -158,7 +169,8 @@ def main():
     header = " ".join(name.ljust(width) if name == "unit" else name.rjust(width)
                       for name, width, _ in COLUMNS)
     print("Slack is worst/total in ps. \"no delay\" counts data ports without both a minimum")
-    print("and a maximum delay. Time is synthesis+layout.")
+    print("and a maximum delay. \"no via\" counts power grid vias that were not placed.")
+    print("Time is synthesis+layout.")
     print(header)
     print("-" * len(header))
 
