@@ -133,22 +133,31 @@ exception is the asynchronous grouping of `clk` and `wrck`.
 
 Each unit's files are in `build/pnr/<unit>/`, with the routed netlist in
 `results/asap7/<unit>/base/6_final.v`. The table below gives the figures
-that `make pnr-layout` printed. Slack is the worst over all endpoints, and
+that `make pnr-layout` printed, with `cist_cluster_tester` from a later
+`make pnr-cist_cluster_tester`. Slack is the worst over all endpoints, and
 the total negative slack was 0 ps at both corners for every unit.
 
-| Unit | Cells | Macros | Area (um2) | Utilisation | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Unrouted nets |
-|---|---|---|---|---|---|---|---|---|---|---|
-| `cist_core_slice` | 12,545 | 1 | 2,006 | 50.1% | 911.3 | 8.8 | 1,516.3 | 27.3 | 0 | 0 |
-| `cist_cluster_tester` | 23,622 | 4 | 9,283 | 48.5% | 883.9 | 26.9 | 1,290.5 | 5.9 | 0 | 0 |
-| `cist_regfile` | 17,575 | 1 | 3,814 | 47.1% | 1,299.2 | 56.0 | 1,522.2 | 20.7 | 0 | 0 |
-| `cist_sequencer` | 2,877 | 0 | 348 | 54.8% | 1,427.1 | 24.6 | 1,603.9 | 35.9 | 0 | 0 |
-| `cist_lib_fetch` | 3,956 | 2 | 997 | 47.7% | 1,443.6 | 31.7 | 1,604.9 | 16.3 | 0 | 0 |
-| `cist_ring_head` | 5,133 | 0 | 713 | 49.8% | 1,496.7 | 21.7 | 1,621.0 | 34.0 | 0 | 0 |
-| `cist_fault_mgr` | 11,286 | 2 | 2,976 | 46.8% | 1,412.0 | 40.6 | 1,580.0 | 41.2 | 0 | 0 |
-| `cist_wrapper` | 2,326 | 0 | 336 | 48.7% | 1,990.7 | 29.8 | 2,169.6 | 27.2 | 0 | 0 |
+| Unit | Cells | Macros | Area (um2) | Utilisation | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Unrouted nets | Missing grid vias |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `cist_core_slice` | 12,545 | 1 | 2,006 | 50.1% | 911.3 | 8.8 | 1,516.3 | 27.3 | 0 | 0 | 0 |
+| `cist_cluster_tester` | 23,820 | 4 | 9,301 | 48.6% | 757.3 | 36.6 | 1,235.4 | 12.1 | 0 | 0 | 0 |
+| `cist_regfile` | 17,575 | 1 | 3,814 | 47.1% | 1,299.2 | 56.0 | 1,522.2 | 20.7 | 0 | 0 | 0 |
+| `cist_sequencer` | 2,877 | 0 | 348 | 54.8% | 1,427.1 | 24.6 | 1,603.9 | 35.9 | 0 | 0 | 0 |
+| `cist_lib_fetch` | 3,956 | 2 | 997 | 47.7% | 1,443.6 | 31.7 | 1,604.9 | 16.3 | 0 | 0 | 0 |
+| `cist_ring_head` | 5,133 | 0 | 713 | 49.8% | 1,496.7 | 21.7 | 1,621.0 | 34.0 | 0 | 0 | 0 |
+| `cist_fault_mgr` | 11,286 | 2 | 2,976 | 46.8% | 1,412.0 | 40.6 | 1,580.0 | 41.2 | 0 | 0 | 0 |
+| `cist_wrapper` | 2,326 | 0 | 336 | 48.7% | 1,990.7 | 29.8 | 2,169.6 | 27.2 | 0 | 0 | 0 |
 
 Cells include the buffers of the layout and leave out fillers and taps. The
 whole run took 17 minutes with two units at a time on three cores each.
+
+The bank macros of `cist_cluster_tester` are kept one halo inside the core
+and then moved onto the 5.4 um pitch of the M5 power straps
+(`pnr/macro_fence.tcl`, `pnr/macro_align.tcl`). The M4 supply pins of each
+bank then end clear of the straps. Where a pin end lies partly under a strap,
+the power grid finds no room for the via there and leaves that crossing
+unconnected. The sign-off table counts such vias from the power grid log and
+fails a unit that has any.
 
 ## Verification
 
