@@ -16,30 +16,10 @@ export DESIGN_NICKNAME = $(PNR_UNIT)
 export VERILOG_FILES = $(addprefix $(PNR_ROOT)/,$(shell cd $(PNR_ROOT) && \
                          awk '$$1 == "-f" { while ((getline line < $$2) > 0) print line; next } { print }' rtl/cist_top.f))
 
-# Parameters as cist_top sets them at 16 clusters with the wrapper, taking
-# the last cluster and its last core
-PARAMS_cist_core_slice     = CORE_ID 63
-PARAMS_cist_cluster_tester = CLUSTER_ID 15
-PARAMS_cist_regfile        = NUM_CLUSTERS 16 WRAPPER_EN 1
-PARAMS_cist_sequencer      = NUM_CLUSTERS 16
-PARAMS_cist_lib_fetch      =
-PARAMS_cist_ring_head      = NUM_CLUSTERS 16
-PARAMS_cist_fault_mgr      = NUM_CLUSTERS 16
-PARAMS_cist_wrapper        =
+include $(PNR_ROOT)/syn/units.mk
 
-export VERILOG_TOP_PARAMS = $(PARAMS_$(PNR_UNIT))
-
-# Synchronous reset inputs of each unit
-RESETS_cist_core_slice     = sys_rst_ni rst_ni
-RESETS_cist_cluster_tester = sys_rst_ni rst_ni
-RESETS_cist_regfile        = rst_ni
-RESETS_cist_sequencer      = rst_ni
-RESETS_cist_lib_fetch      = sys_rst_ni rst_ni
-RESETS_cist_ring_head      = rst_ni
-RESETS_cist_fault_mgr      = rst_ni
-RESETS_cist_wrapper        = wrst_ni rst_ni
-
-export PNR_RESET_PORTS = $(RESETS_$(PNR_UNIT))
+export VERILOG_TOP_PARAMS = $(subst =, ,$(UNIT_PARAMS_$(PNR_UNIT)))
+export PNR_RESET_PORTS    = $(UNIT_RESETS_$(PNR_UNIT))
 
 export SDC_FILE = $(PNR_ROOT)/pnr/cist_unit.sdc
 

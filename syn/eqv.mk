@@ -16,28 +16,10 @@ EQV_SDC ?= $(firstword $(wildcard pnr/cist_unit.sdc) $(SYN_SDC))
 # Units
 # ----------------------------------------------------------------------------
 
-# Parameters as cist_top sets them at 16 clusters with the wrapper, taking
-# the last cluster and its last core, as in the layout
-EQV_PARAMS_cist_core_slice     := CORE_ID=63
-EQV_PARAMS_cist_cluster_tester := CLUSTER_ID=15
-EQV_PARAMS_cist_regfile        := NUM_CLUSTERS=16 WRAPPER_EN=1
-EQV_PARAMS_cist_sequencer      := NUM_CLUSTERS=16
-EQV_PARAMS_cist_lib_fetch      :=
-EQV_PARAMS_cist_ring_head      := NUM_CLUSTERS=16
-EQV_PARAMS_cist_fault_mgr      := NUM_CLUSTERS=16
-EQV_PARAMS_cist_wrapper        :=
+include syn/units.mk
 
 EQV_CLOCKS_DEFAULT      := clk_i
 EQV_CLOCKS_cist_wrapper := clk_i wrck_i
-
-EQV_RESETS_cist_core_slice     := sys_rst_ni rst_ni
-EQV_RESETS_cist_cluster_tester := sys_rst_ni rst_ni
-EQV_RESETS_cist_regfile        := rst_ni
-EQV_RESETS_cist_sequencer      := rst_ni
-EQV_RESETS_cist_lib_fetch      := sys_rst_ni rst_ni
-EQV_RESETS_cist_ring_head      := rst_ni
-EQV_RESETS_cist_fault_mgr      := rst_ni
-EQV_RESETS_cist_wrapper        := wrst_ni rst_ni
 
 # Routed netlist and synthesis stages that the layout leaves for a unit
 eqv_layout = build/pnr/$(1)/results/asap7/$(1)/base
@@ -47,7 +29,7 @@ eqv_settings = 'unit=$(1)' \
                'libs=$(SYN_CELL_LIBS)' \
                'macro_libs=$(SYN_MACRO_LIBS)' \
                'clocks=$(or $(EQV_CLOCKS_$(1)),$(EQV_CLOCKS_DEFAULT))' \
-               'params=$(EQV_PARAMS_$(1))' \
+               'params=$(UNIT_PARAMS_$(1))' \
                'threads=$(EQV_THREADS)' \
                'budget=$(EQV_BUDGET)'
 
@@ -89,9 +71,9 @@ synth-eqv-$(1):
 	@rm -rf $(EQV_DIR)/synth-check/$(1)
 	@test -d "$(SYN_LIB_DIR)" || { echo "synth-eqv-$(1): no ASAP7 libraries in '$(SYN_LIB_DIR)' (set FLOW_HOME)"; exit 1; }
 	@mkdir -p $(EQV_DIR)/synth/$(1)
-	@DESIGN_NAME=$(1) $(SYNTH_RUN) 'top=$(1)' 'params=$(EQV_PARAMS_$(1))' 'file_list=$(SYN_FILE_LIST)' \
+	@DESIGN_NAME=$(1) $(SYNTH_RUN) 'top=$(1)' 'params=$(UNIT_PARAMS_$(1))' 'file_list=$(SYN_FILE_LIST)' \
 	  'sdc=$(EQV_SDC)' 'cell_libs=$(SYN_CELL_LIBS)' 'macro_libs=$(SYN_MACRO_LIBS)' \
-	  'dont_use=$(SYN_DONT_USE)' 'resets=$(EQV_RESETS_$(1))' 'threads=$(EQV_THREADS)' \
+	  'dont_use=$(SYN_DONT_USE)' 'resets=$(UNIT_RESETS_$(1))' 'threads=$(EQV_THREADS)' \
 	  'stages=$(EQV_DIR)/synth/$(1)/stages' 'out=$(EQV_DIR)/synth/$(1)' \
 	  'log=$(EQV_DIR)/synth/$(1)/synth.log' \
 	  > $(EQV_DIR)/synth/$(1)/summary.log 2>$(EQV_DIR)/synth/$(1)/synth.log \
