@@ -240,7 +240,8 @@ foreach unit $setting(units) {
     incr macros [expr {$count * [module_total macros $module]}]
   }
   if {$instances > 0} {
-    lappend unit_rows [list $unit $instances [expr {$cells / $instances}] $cells $flops $macros]
+    lappend unit_rows [list $unit $instances [expr {$cells / $instances}] $cells \
+                         [expr {$flops / $instances}] $flops $macros]
   }
 }
 
@@ -277,9 +278,10 @@ foreach row $slack_rows {
 }
 lappend lines [format "%-28s %s" "layout estimate" $estimate_note]
 lappend lines ""
-lappend lines [format "%-28s %9s %10s %10s %10s %7s" "unit" "instances" "cells/inst" "cells" "flops" "macros"]
+lappend lines [format "%-28s %9s %10s %10s %10s %10s %7s" "unit" "instances" "cells/inst" "cells" \
+                 "flops/inst" "flops" "macros"]
 foreach row $unit_rows {
-  lappend lines [format "%-28s %9d %10d %10d %10d %7d" {*}$row]
+  lappend lines [format "%-28s %9d %10d %10d %10d %10d %7d" {*}$row]
 }
 
 set channel [open $out/summary.txt w]
