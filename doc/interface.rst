@@ -201,6 +201,7 @@ The register map is listed below. Access types are RW (read and write), RO
    0x0034      IRQ_ENABLE            RW      0             interrupt enables, same bits
    0x0040      ROT_LEN               RW      1             [8:0] rotation table length, 1 to 256
    0x0044      EPOCH_COUNT           RO      0             [31:0] epochs opened since reset
+   0x0048      VERSION               RO      0x00000100    [7:0] MINOR, [15:8] MAJOR (table below)
    0x0050      QUAR_LO               RO      0             quarantined cores 31 to 0
    0x0054      QUAR_HI               RO      0             quarantined cores 63 to 32
    0x0058      QUAR_SET              WO      \-            [5:0] core to quarantine, below NUM_CORES, wait states
@@ -223,6 +224,17 @@ The register map is listed below. Access types are RW (read and write), RO
 
 The LOG registers show the head of the syndrome log and read as zero when it
 is empty.
+
+VERSION holds the release of the block. Its fields are listed below.
+
+.. table:: VERSION fields
+
+   =====  ======  =====  ==============================================================
+   Bits   Name    Value  Meaning
+   =====  ======  =====  ==============================================================
+   7:0    MINOR   0      minor release, raised for additions older software can ignore
+   15:8   MAJOR   1      major release, raised for changes older software must follow
+   =====  ======  =====  ==============================================================
 
 The interrupt bits are listed below. ``irq_o`` is the OR of
 ``IRQ_STATUS & IRQ_ENABLE``. A cause sets its bit when the event happens,

@@ -43,6 +43,7 @@ module cist_regfile
     TGT_IRQ_ENABLE,
     TGT_ROT_LEN,
     TGT_EPOCH_COUNT,
+    TGT_VERSION,
     TGT_QUAR_LO,
     TGT_QUAR_HI,
     TGT_QUAR_SET,
@@ -77,6 +78,7 @@ module cist_regfile
   localparam logic [31:0] PARAMS_VALUE = {
     15'd0, WRAPPER_EN, 8'(CORES_PER_CLUSTER), 8'(NUM_CLUSTERS)
   };
+  localparam logic [31:0] VERSION_VALUE = {16'd0, VERSION_MAJOR, VERSION_MINOR};
   localparam logic [MAX_CORES-1:0] PRESENT_CORES = MAX_CORES'({NUM_CORES{1'b1}});
   localparam int TEST_LO_W = 20;
   localparam int SCR_LO_W = 22;
@@ -139,6 +141,7 @@ module cist_regfile
         REG_IRQ_ENABLE:     sel_target = TGT_IRQ_ENABLE;
         REG_ROT_LEN:        sel_target = TGT_ROT_LEN;
         REG_EPOCH_COUNT:    sel_target = TGT_EPOCH_COUNT;
+        REG_VERSION:        sel_target = TGT_VERSION;
         REG_QUAR_LO:        sel_target = TGT_QUAR_LO;
         REG_QUAR_HI:        sel_target = TGT_QUAR_HI;
         REG_QUAR_SET:       sel_target = TGT_QUAR_SET;
@@ -171,7 +174,7 @@ module cist_regfile
   logic sel_error;
 
   assign sel_read_only = sel_target inside {TGT_ID, TGT_PARAMS, TGT_STATUS, TGT_EPOCH_COUNT,
-                                            TGT_QUAR_LO, TGT_QUAR_HI, TGT_LOG_STATUS,
+                                            TGT_VERSION, TGT_QUAR_LO, TGT_QUAR_HI, TGT_LOG_STATUS,
                                             TGT_LOG_META, TGT_LOG_COUNTS, TGT_LOG_SIG_LO,
                                             TGT_LOG_SIG_HI, TGT_LOG_CYCLES, TGT_PASS_LO,
                                             TGT_PASS_HI};
@@ -583,6 +586,7 @@ module cist_regfile
       TGT_IRQ_ENABLE: reg_rdata = 32'(irq_enable_q);
       TGT_ROT_LEN: reg_rdata = 32'(rot_len_q);
       TGT_EPOCH_COUNT: reg_rdata = ctl.epoch_count;
+      TGT_VERSION: reg_rdata = VERSION_VALUE;
       TGT_QUAR_LO: reg_rdata = quarantined[31:0];
       TGT_QUAR_HI: reg_rdata = quarantined[63:32];
       TGT_LOG_STATUS: reg_rdata = {log.overflow, 8'd0, log.count};

@@ -247,6 +247,7 @@ package cist_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE    = 16'h0034;
   localparam logic [APB_ADDR_W-1:0] REG_ROT_LEN       = 16'h0040;
   localparam logic [APB_ADDR_W-1:0] REG_EPOCH_COUNT   = 16'h0044;
+  localparam logic [APB_ADDR_W-1:0] REG_VERSION       = 16'h0048;
   localparam logic [APB_ADDR_W-1:0] REG_QUAR_LO       = 16'h0050;
   localparam logic [APB_ADDR_W-1:0] REG_QUAR_HI       = 16'h0054;
   localparam logic [APB_ADDR_W-1:0] REG_QUAR_SET      = 16'h0058;
@@ -266,6 +267,10 @@ package cist_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_DESC_BASE     = 16'h1000;  // 256 x 16 bytes
 
   localparam logic [31:0] CIST_ID = 32'h4349_5354;
+
+  // VERSION fields, release 1.0
+  localparam logic [7:0]  VERSION_MAJOR = 8'd1;
+  localparam logic [7:0]  VERSION_MINOR = 8'd0;
 
   // CTRL fields
   localparam int CTRL_TEST_EN     = 0;

@@ -38,6 +38,7 @@
 #define CIST_REG_IRQ_ENABLE         0x0034u
 #define CIST_REG_ROT_LEN            0x0040u
 #define CIST_REG_EPOCH_COUNT        0x0044u
+#define CIST_REG_VERSION            0x0048u
 #define CIST_REG_QUAR_LO            0x0050u
 #define CIST_REG_QUAR_HI            0x0054u
 #define CIST_REG_QUAR_SET           0x0058u
@@ -84,6 +85,14 @@
 #define CIST_PARAMS_CPC_SHIFT       8u
 #define CIST_PARAMS_CPC_MASK        0x0000FF00u
 #define CIST_PARAMS_WRAPPER_EN      0x00010000u
+
+/* VERSION */
+#define CIST_VERSION_MINOR_SHIFT    0u
+#define CIST_VERSION_MINOR_MASK     0x000000FFu
+#define CIST_VERSION_MAJOR_SHIFT    8u
+#define CIST_VERSION_MAJOR_MASK     0x0000FF00u
+#define CIST_VERSION_MAJOR_VALUE    1u
+#define CIST_VERSION_MINOR_VALUE    0u
 
 /* CTRL */
 #define CIST_CTRL_TEST_EN           0x00000001u

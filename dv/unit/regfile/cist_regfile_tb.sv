@@ -49,6 +49,7 @@ module cist_regfile_tb
     R_IRQ_ENABLE,
     R_ROT_LEN,
     R_EPOCH_COUNT,
+    R_VERSION,
     R_QUAR_LO,
     R_QUAR_HI,
     R_QUAR_SET,
@@ -89,6 +90,7 @@ module cist_regfile_tb
     fixed_offset[R_IRQ_ENABLE]     = 16'h0034;
     fixed_offset[R_ROT_LEN]        = 16'h0040;
     fixed_offset[R_EPOCH_COUNT]    = 16'h0044;
+    fixed_offset[R_VERSION]        = 16'h0048;
     fixed_offset[R_QUAR_LO]        = 16'h0050;
     fixed_offset[R_QUAR_HI]        = 16'h0054;
     fixed_offset[R_QUAR_SET]       = 16'h0058;
@@ -127,7 +129,7 @@ module cist_regfile_tb
   endfunction
 
   function automatic bit is_read_only(input reg_e r);
-    return r inside {R_ID, R_PARAMS, R_STATUS, R_EPOCH_COUNT, R_QUAR_LO, R_QUAR_HI,
+    return r inside {R_ID, R_PARAMS, R_STATUS, R_EPOCH_COUNT, R_VERSION, R_QUAR_LO, R_QUAR_HI,
                      R_LOG_STATUS, R_LOG_META, R_LOG_COUNTS, R_LOG_SIG_LO, R_LOG_SIG_HI,
                      R_LOG_CYCLES, R_PASS_LO, R_PASS_HI};
   endfunction
@@ -550,6 +552,7 @@ module cist_regfile_tb
       R_IRQ_ENABLE: return {25'd0, m_irq_enable};
       R_ROT_LEN: return {23'd0, m_rot_len};
       R_EPOCH_COUNT: return ctl.epoch_count;
+      R_VERSION: return 32'h0000_0100;
       R_QUAR_LO: return quar[31:0];
       R_QUAR_HI: return quar[63:32];
       R_LOG_STATUS: return {log.overflow, 8'd0, log.count};
@@ -904,6 +907,7 @@ module cist_regfile_tb
     logic [31:0] spec_reset[reg_e];
 
     spec_reset[R_ID]          = 32'h4349_5354;
+    spec_reset[R_VERSION]     = 32'h0000_0100;
     spec_reset[R_CTRL]        = 32'd0;
     spec_reset[R_WINDOW_LEN]  = 32'd8000;
     spec_reset[R_SCR_BASE_LO] = 32'h0000_1000;
@@ -982,6 +986,7 @@ module cist_regfile_tb
     expected["CIST_REG_IRQ_ENABLE"]         = REG_IRQ_ENABLE;
     expected["CIST_REG_ROT_LEN"]            = REG_ROT_LEN;
     expected["CIST_REG_EPOCH_COUNT"]        = REG_EPOCH_COUNT;
+    expected["CIST_REG_VERSION"]            = REG_VERSION;
     expected["CIST_REG_QUAR_LO"]            = REG_QUAR_LO;
     expected["CIST_REG_QUAR_HI"]            = REG_QUAR_HI;
     expected["CIST_REG_QUAR_SET"]           = REG_QUAR_SET;
@@ -1013,6 +1018,13 @@ module cist_regfile_tb
     expected["CIST_PARAMS_CPC_SHIFT"]       = 8;
     expected["CIST_PARAMS_CPC_MASK"]        = field_mask(8, 8);
     expected["CIST_PARAMS_WRAPPER_EN"]      = field_mask(16, 1);
+
+    expected["CIST_VERSION_MINOR_SHIFT"]    = 0;
+    expected["CIST_VERSION_MINOR_MASK"]     = field_mask(0, 8);
+    expected["CIST_VERSION_MAJOR_SHIFT"]    = 8;
+    expected["CIST_VERSION_MAJOR_MASK"]     = field_mask(8, 8);
+    expected["CIST_VERSION_MAJOR_VALUE"]    = 1;
+    expected["CIST_VERSION_MINOR_VALUE"]    = 0;
 
     expected["CIST_CTRL_TEST_EN"]           = field_mask(CTRL_TEST_EN, 1);
     expected["CIST_CTRL_EPOCH_AUTO"]        = field_mask(CTRL_EPOCH_AUTO, 1);
@@ -1150,6 +1162,24 @@ module cist_regfile_tb
     check(field(rdata, "CIST_PARAMS_CPC") == header["CIST_CORES_PER_CLUSTER"], "PARAMS cores");
     check(((rdata & 32'(header["CIST_PARAMS_WRAPPER_EN"])) != 0) == WRAPPER_EN, "PARAMS wrapper");
 
+    // Release number, read only from either requester
+    for (int who = 0; who < (WRAPPER_EN ? 2 : 1); who++) begin
+      logic [31:0] fields;
+      bit          err;
+      int          waits;
+      apb_xfer(who, 1'b0, 16'(header["CIST_REG_VERSION"]), '0, '0, rdata, err, waits);
+      check(!err && waits == 0, "VERSION read without error or wait state");
+      check(field(rdata, "CIST_VERSION_MAJOR") == header["CIST_VERSION_MAJOR_VALUE"],
+            "VERSION major");
+      check(field(rdata, "CIST_VERSION_MINOR") == header["CIST_VERSION_MINOR_VALUE"],
+            "VERSION minor");
+      fields = 32'(header["CIST_VERSION_MAJOR_MASK"] | header["CIST_VERSION_MINOR_MASK"]);
+      check((rdata & ~fields) == 0, "VERSION reserved bits");
+      apb_write(who, 16'(header["CIST_REG_VERSION"]), 32'hFFFF_FFFF, 1'b1);
+      apb_write(who, 16'(header["CIST_REG_VERSION"]), 32'h0000_0000, 1'b1);
+      expect_read(who, 16'(header["CIST_REG_VERSION"]), 32'h0000_0100, "VERSION after writes");
+    end
+
     // Controls through the header's bits
     apb_write(HOST, 16'(header["CIST_REG_CTRL"]),
               32'(header["CIST_CTRL_TEST_EN"] | header["CIST_CTRL_EPOCH_AUTO"]));
@@ -1258,7 +1288,6 @@ module cist_regfile_tb
     logic [15:0] unmapped[$] = '{
         16'h0038,
         16'h003C,
-        16'h0048,
         16'h004C,
         16'h0064,
         16'h0068,
