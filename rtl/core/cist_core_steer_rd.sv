@@ -106,7 +106,6 @@ module cist_core_steer_rd
   logic                 inflight_q;
   logic                 inflight_ram_q;
   logic                 inflight_last_q;
-  logic [         63:0] inflight_data_q;
   logic [ QCOUNT_W-1:0] count_q;
   logic                 room;
 
@@ -175,12 +174,6 @@ module cist_core_steer_rd
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
-      inflight_data_q <= beat_image ? image_word : 64'h0;
-    end
-  end
-
   // ==========================================================================
   // Response queue
   // ==========================================================================
@@ -191,11 +184,13 @@ module cist_core_steer_rd
   logic [QPTR_W-1:0] rd_ptr_q;
   logic              push;
   logic              pop;
-  logic [      63:0] push_data;
+  logic              issue_direct;
+  logic [QPTR_W-1:0] issue_slot;
 
-  assign push      = inflight_q;
-  assign pop       = r_valid_o && r_ready_i;
-  assign push_data = inflight_ram_q ? ram_rdata_i : inflight_data_q;
+  assign push         = inflight_q;
+  assign pop          = r_valid_o && r_ready_i;
+  assign issue_direct = issue && !beat_scratch;
+  assign issue_slot   = wr_ptr_q + QPTR_W'(inflight_q);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
@@ -217,9 +212,15 @@ module cist_core_steer_rd
     end
   end
 
+  // Image words and zeros go into their slot in the issue cycle, scratch
+  // words a cycle later from the RAM. The slot only counts from the push, so
+  // the response timing is the same for both.
   always_ff @(posedge clk_i) begin
-    if (push) begin
-      queue_data_q[wr_ptr_q] <= push_data;
+    if (issue_direct) begin
+      queue_data_q[issue_slot] <= beat_image ? image_word : 64'h0;
+    end
+    if (inflight_ram_q) begin
+      queue_data_q[wr_ptr_q] <= ram_rdata_i;
     end
   end
 
