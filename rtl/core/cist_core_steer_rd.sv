@@ -6,7 +6,7 @@ module cist_core_steer_rd
   import cist_pkg::*;
 #(
     localparam int ID_W     = CORE_ID_AXI_W,
-    localparam int QUEUE    = 4,
+    localparam int QUEUE    = 3,
     localparam int QPTR_W   = $clog2(QUEUE),
     localparam int QCOUNT_W = $clog2(QUEUE + 1)
 ) (
@@ -178,6 +178,11 @@ module cist_core_steer_rd
   // Response queue
   // ==========================================================================
 
+  // Three entries hold the beat in flight and keep one beat a cycle on R.
+  function automatic logic [QPTR_W-1:0] next_slot(input logic [QPTR_W-1:0] slot);
+    return (slot == QPTR_W'(QUEUE - 1)) ? '0 : slot + 1'b1;
+  endfunction
+
   logic [      63:0] queue_data_q [QUEUE];
   logic [ QUEUE-1:0] queue_last_q;
   logic [QPTR_W-1:0] wr_ptr_q;
@@ -190,7 +195,7 @@ module cist_core_steer_rd
   assign push         = inflight_q;
   assign pop          = r_valid_o && r_ready_i;
   assign issue_direct = issue && !beat_scratch;
-  assign issue_slot   = wr_ptr_q + QPTR_W'(inflight_q);
+  assign issue_slot   = inflight_q ? next_slot(wr_ptr_q) : wr_ptr_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
@@ -199,10 +204,10 @@ module cist_core_steer_rd
       count_q  <= '0;
     end else begin
       if (push) begin
-        wr_ptr_q <= wr_ptr_q + 1'b1;
+        wr_ptr_q <= next_slot(wr_ptr_q);
       end
       if (pop) begin
-        rd_ptr_q <= rd_ptr_q + 1'b1;
+        rd_ptr_q <= next_slot(rd_ptr_q);
       end
       if (push && !pop) begin
         count_q <= count_q + 1'b1;
