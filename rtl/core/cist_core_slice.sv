@@ -163,9 +163,17 @@ module cist_core_slice
   // Boot address
   // ==========================================================================
 
-  // Both terms are registers that hold while the core is bound, so the sum
-  // drives the port directly.
-  assign core_boot_addr_o = run_cfg_i.test_base + ADDR_W'(hdr.entry_off);
+  logic [ADDR_W-1:0] boot_addr_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      boot_addr_q <= '0;
+    end else begin
+      boot_addr_q <= run_cfg_i.test_base + ADDR_W'(hdr.entry_off);
+    end
+  end
+
+  assign core_boot_addr_o = boot_addr_q;
 
   logic unused_hdr;
   assign unused_hdr = ^{hdr.golden, hdr.snippet, hdr.epoch, CORE_ID};
