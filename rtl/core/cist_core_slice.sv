@@ -99,12 +99,20 @@ module cist_core_slice
   // Bound header
   // ==========================================================================
 
-  // The header is read from the cluster's registers of the bound buffer. It
-  // is valid the cycle after the bind and holds until the release, because a
-  // buffer with a core bound to it is never refilled.
-  run_hdr_t hdr;
+  // The header is registered because it comes through the cluster's buffer
+  // select, which fans out over every header bit, and then feeds the window
+  // compare, the template copy and the boot address. The copy is valid two
+  // cycles after the bind, and scratch initialisation first reads it a cycle
+  // later at the earliest.
+  run_hdr_t hdr_q;
 
-  assign hdr = run.hdr;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      hdr_q <= '0;
+    end else begin
+      hdr_q <= run.hdr;
+    end
+  end
 
   // ==========================================================================
   // Local target
@@ -121,9 +129,9 @@ module cist_core_slice
       .test_base_i   (run_cfg_i.test_base),
       .scratch_base_i(run_cfg_i.scratch_base),
       .bound_buf_i   (bound_buf),
-      .img_len_i     (hdr.img_len),
-      .tmpl_off_i    (hdr.tmpl_off),
-      .tmpl_len_i    (hdr.tmpl_len),
+      .img_len_i     (hdr_q.img_len),
+      .tmpl_off_i    (hdr_q.tmpl_off),
+      .tmpl_len_i    (hdr_q.tmpl_len),
       .loc_i         (loc_i),
       .loc_d         (loc_d),
       .ibuf          (ibuf),
@@ -144,8 +152,8 @@ module cist_core_slice
       .rst_ni       (rst_ni),
       .clear_i      (misr_clear),
       .run_i        (misr_run),
-      .expected_i   (hdr.retire_count),
-      .limit_i      (hdr.cycle_limit),
+      .expected_i   (hdr_q.retire_count),
+      .limit_i      (hdr_q.cycle_limit),
       .retire       (retire),
       .store_valid_i(store_valid),
       .store_addr_i (store_addr),
@@ -169,13 +177,13 @@ module cist_core_slice
     if (!rst_ni) begin
       boot_addr_q <= '0;
     end else begin
-      boot_addr_q <= run_cfg_i.test_base + ADDR_W'(hdr.entry_off);
+      boot_addr_q <= run_cfg_i.test_base + ADDR_W'(hdr_q.entry_off);
     end
   end
 
   assign core_boot_addr_o = boot_addr_q;
 
   logic unused_hdr;
-  assign unused_hdr = ^{hdr.golden, hdr.snippet, hdr.epoch, CORE_ID};
+  assign unused_hdr = ^{hdr_q.golden, hdr_q.snippet, hdr_q.epoch, CORE_ID};
 
 endmodule
