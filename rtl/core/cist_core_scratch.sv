@@ -174,12 +174,14 @@ module cist_core_scratch
     end
   end
 
+  // The request is held off in reset, because the registers that drive it
+  // are still unknown at the first reset edge
   cist_ram_1rw #(
       .WORDS(SCRATCH_WORDS),
       .WIDTH(CORE_DATA_W)
   ) u_ram (
       .clk_i  (clk_i),
-      .req_i  (ram_req),
+      .req_i  (ram_req && rst_ni),
       .we_i   (ram_we),
       .addr_i (ram_addr),
       .wdata_i(ram_wdata),
