@@ -29,6 +29,8 @@ help:
 	@echo "make mutants   the deliberate test bugs of the mutant table"
 	@echo "make mutant-eqv-m35  wrapper mutant m35 proved equal on free clocks"
 	@echo "make synth     full-size synthesis and timing"
+	@echo "make pnr       layout of every unit, equivalence and gate-level runs"
+	@echo "make pnr-layout  layout of every unit with the sign-off table"
 	@echo "make pnr-eqv   routed unit netlists proved equal to their RTL"
 	@echo "make synth-eqv unit netlists synthesized alone proved equal to their RTL"
 	@echo "make gate-smoke, gate-xreset"
@@ -121,6 +123,16 @@ synth:
 # ============================================================================
 
 include pnr/pnr.mk
+
+# Sign-off: every unit laid out, each routed netlist proved equal to its RTL,
+# and the one-cluster netlist run from a random state and from X. The
+# equivalence and gate-level steps run even when a layout fails.
+pnr:
+	@$(MAKE) --no-print-directory pnr-layout; layout=$$?; \
+	 $(MAKE) --no-print-directory -k pnr-eqv gate-smoke gate-xreset; rest=$$?; \
+	 [ $$layout -eq 0 ] && [ $$rest -eq 0 ]
+
+.PHONY: pnr
 
 # ============================================================================
 # Mutants
