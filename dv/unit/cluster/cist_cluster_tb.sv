@@ -191,6 +191,7 @@ module cist_cluster_tb;
 
   bit                  probe_on;
   bit                  probe_granted;
+  bit                  probe_sent;
   longint              probe_due;
 
   function automatic void tb_fail(string msg);
@@ -624,7 +625,7 @@ module cist_cluster_tb;
       end else if (probe_granted && cyc == probe_due) begin
         if (!rvalid[PORTS-1]) tb_fail("probe read data missing");
         probe_on = 0;
-      end else if (!probe_granted && !reset_now) begin
+      end else if (!probe_granted && !reset_now && probe_sent) begin
         waited[PORTS-1]++;
         if (waited[PORTS-1] > GNT_LIMIT + 1) begin
           tb_fail("probe not granted after reset");
@@ -633,8 +634,10 @@ module cist_cluster_tb;
       end
     end
 
+    // A reset waits until a verdict in a slot pair has left the ring stop,
+    // which is a cycle after SLOT1 went in
     next_reset = 0;
-    if (!slot_phase && (sys_reset_req > 0 || mgr_reset_req > 0)) begin
+    if (!slot_phase && !sig_seen && (sys_reset_req > 0 || mgr_reset_req > 0)) begin
       next_reset = 1;
       if (sys_reset_req > 0) begin
         sys_rst_n <= 1'b0;
@@ -665,6 +668,7 @@ module cist_cluster_tb;
         sel_drive[PORTS-1] <= 1'b1;
         row_drive[PORTS-1] <= ROW_IDX_W'(3);
         waited[PORTS-1] = 0;
+        probe_sent = 1;
       end
     end else begin
       for (int j = 0; j < CORES; j++) step_agent(j);
@@ -1061,6 +1065,7 @@ module cist_cluster_tb;
     wait_cycles(150);
     probe_on      = 1;
     probe_granted = 0;
+    probe_sent    = 0;
     mgr_reset_req = 3;
     while (!reset_now) @(posedge clk);
     bind_enable   = '{default: 0};
@@ -1148,6 +1153,7 @@ module cist_cluster_tb;
     wait_cycles(100);
     probe_on      = 1;
     probe_granted = 0;
+    probe_sent    = 0;
     sys_reset_req = 3;
     while (!reset_now) @(posedge clk);
     bind_enable   = '{default: 0};
