@@ -62,7 +62,6 @@ module cist_cluster_tester_chk
   logic                                     sig_inserted;
   logic                                     meta_inserted;
   logic       [RD_PORTS-1:0]                gnt_prev;
-  logic       [RD_PORTS-1:0]                gnt_prev2;
   logic       [RD_PORTS-1:0]                waiting_prev;
   logic       [RD_PORTS-1:0]                buf_prev;
   logic       [RD_PORTS-1:0][ROW_IDX_W-1:0] row_prev;
@@ -72,7 +71,6 @@ module cist_cluster_tester_chk
     ring_in_prev       <= ring_in_flit;
     ring_out_prev_kind <= ring_out_flit.kind;
     gnt_prev           <= port_gnt;
-    gnt_prev2          <= gnt_prev;
     waiting_prev       <= port_req & ~port_gnt;
     buf_prev           <= port_buf;
     row_prev           <= port_row;
@@ -224,11 +222,11 @@ module cist_cluster_tester_chk
     else $error("port %0d waited more than %0d cycles", p, RD_PORTS);
 
     a_rvalid_after_gnt :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) port_gnt[p] |-> ##2 port_rvalid[p])
+    assert property (@(posedge clk_i) disable iff (!rst_ni) port_gnt[p] |=> port_rvalid[p])
     else $error("port %0d read data late", p);
 
     a_rvalid_only :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) port_rvalid[p] |-> gnt_prev2[p])
+    assert property (@(posedge clk_i) disable iff (!rst_ni) port_rvalid[p] |-> gnt_prev[p])
     else $error("port %0d read data without a grant", p);
   end
 

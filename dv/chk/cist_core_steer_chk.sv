@@ -217,15 +217,15 @@ module cist_core_steer_chk
 
   a_ibuf_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ibuf_rvalid |-> $past(
-      ibuf_req && ibuf_gnt, 2
+      ibuf_req && ibuf_gnt
   ))
-  else $error("ibuf row not two cycles after grant");
+  else $error("ibuf row not one cycle after grant");
 
   a_dbuf_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dbuf_rvalid |-> $past(
-      dbuf_req && dbuf_gnt, 2
+      dbuf_req && dbuf_gnt
   ))
-  else $error("dbuf row not two cycles after grant");
+  else $error("dbuf row not one cycle after grant");
 
   a_ibuf_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -70,10 +70,9 @@ module cist_cluster_tester
   logic       [ RD_PORTS-1:0]                port_gnt;
   logic       [NUM_BANKS-1:0][ RD_PORTS-1:0] bank_gnt;
   logic       [    ROW_W-1:0]                bank_rdata       [NUM_BANKS];
-  logic       [ RD_PORTS-1:0]                read_wait_q;
   logic       [ RD_PORTS-1:0][          1:0] read_bank_q;
   logic       [ RD_PORTS-1:0]                rvalid_q;
-  logic       [    ROW_W-1:0]                rdata_q          [ RD_PORTS];
+  logic       [    ROW_W-1:0]                port_rdata       [ RD_PORTS];
 
   // ==========================================================================
   // Ring stop
@@ -204,10 +203,10 @@ module cist_cluster_tester
 
     assign ibuf[j].gnt       = port_gnt[j];
     assign ibuf[j].rvalid    = rvalid_q[j];
-    assign ibuf[j].rdata     = rdata_q[j];
+    assign ibuf[j].rdata     = port_rdata[j];
     assign dbuf[j].gnt       = port_gnt[CORES+j];
     assign dbuf[j].rvalid    = rvalid_q[CORES+j];
-    assign dbuf[j].rdata     = rdata_q[CORES+j];
+    assign dbuf[j].rdata     = port_rdata[CORES+j];
   end
 
   // ==========================================================================
@@ -244,15 +243,13 @@ module cist_cluster_tester
   // Read return
   // ==========================================================================
 
-  // RAM read in the cycle after the grant, row mux into a register in the next
+  // RAM read at the grant, data out in the next cycle
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      read_wait_q <= '0;
       rvalid_q    <= '0;
       read_bank_q <= '0;
     end else begin
-      read_wait_q <= port_gnt;
-      rvalid_q    <= read_wait_q;
+      rvalid_q <= port_gnt;
       for (int p = 0; p < RD_PORTS; p++) begin
         if (port_gnt[p]) begin
           read_bank_q[p] <= {port_buf[p], port_row[p][0]};
@@ -261,12 +258,10 @@ module cist_cluster_tester
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int p = 0; p < RD_PORTS; p++) begin
-      if (read_wait_q[p]) begin
-        rdata_q[p] <= bank_rdata[read_bank_q[p]];
-      end
-    end
+  // The row is valid only in the rvalid cycle, because a grant to another
+  // port in that cycle replaces the bank's output in the next.
+  for (genvar p = 0; p < RD_PORTS; p++) begin : g_rdata
+    assign port_rdata[p] = bank_rdata[read_bank_q[p]];
   end
 
 endmodule

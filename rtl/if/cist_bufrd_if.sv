@@ -9,8 +9,8 @@ interface cist_bufrd_if;
   logic                  buf_sel;
   logic [ROW_IDX_W-1:0]  row;
   logic                  gnt;
-  logic                  rvalid;       // exactly two cycles after gnt
-  logic [ROW_W-1:0]      rdata;
+  logic                  rvalid;       // one cycle after gnt
+  logic [ROW_W-1:0]      rdata;        // valid with rvalid only
 
   modport req_port (output req, buf_sel, row, input gnt, rvalid, rdata);
   modport arb_port (input req, buf_sel, row, output gnt, rvalid, rdata);

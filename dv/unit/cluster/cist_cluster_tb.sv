@@ -253,7 +253,7 @@ module cist_cluster_tb;
       if (rvalid[p]) begin
         if (port_expect[p].size() == 0 || port_expect[p][0].due != cyc) begin
           if (!(probe_on && p == PORTS - 1 && probe_due == cyc)) begin
-            tb_fail($sformatf("port %0d read data without a grant two cycles before", p));
+            tb_fail($sformatf("port %0d read data without a grant the cycle before", p));
           end
         end else begin
           if (rdata[p] !== port_expect[p][0].data) begin
@@ -264,7 +264,7 @@ module cist_cluster_tb;
           reads_checked++;
         end
       end else if (port_expect[p].size() != 0 && port_expect[p][0].due == cyc) begin
-        tb_fail($sformatf("port %0d read data missing two cycles after grant", p));
+        tb_fail($sformatf("port %0d read data missing the cycle after grant", p));
         void'(port_expect[p].pop_front());
       end
     end
@@ -315,7 +315,7 @@ module cist_cluster_tb;
       R_WAIT: begin
         if (gnt[p]) begin
           if (waited[p] > max_wait) max_wait = waited[p];
-          entry.due  = cyc + 2;
+          entry.due  = cyc + 1;
           entry.data = model.row(bound[j], int'(row_drive[p]));
           port_expect[p].push_back(entry);
           if (reader_busy(j) && (contend || $urandom_range(0, 2) == 0)) begin
@@ -620,7 +620,7 @@ module cist_cluster_tb;
       if (gnt[PORTS-1] && !probe_granted) begin
         if (reset_now) tb_fail("probe granted in reset");
         probe_granted = 1;
-        probe_due     = cyc + 2;
+        probe_due     = cyc + 1;
         req_drive[PORTS-1] <= 1'b0;
       end else if (probe_granted && cyc == probe_due) begin
         if (!rvalid[PORTS-1]) tb_fail("probe read data missing");

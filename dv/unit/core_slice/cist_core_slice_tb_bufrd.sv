@@ -11,13 +11,10 @@ module cist_core_slice_tb_bufrd
     cist_bufrd_if port
 );
 
-  int unsigned                 grant_pct = 60;
+  int unsigned grant_pct = 60;
 
-  logic                        allow_q;
-  int unsigned                 waited;
-  logic                        stage_valid_q;
-  logic                        stage_sel_q;
-  logic        [ROW_IDX_W-1:0] stage_row_q;
+  logic        allow_q;
+  int unsigned waited;
 
   // Grant is combinational in the request cycle, as at the bank arbiter
   assign port.gnt = port.req && allow_q;
@@ -26,9 +23,8 @@ module cist_core_slice_tb_bufrd
     if (!rst_ni) begin
       allow_q <= 1'b0;
       waited = 0;
-      stage_valid_q <= 1'b0;
-      port.rvalid   <= 1'b0;
-      port.rdata    <= '0;
+      port.rvalid <= 1'b0;
+      port.rdata  <= '0;
     end else begin
       if (port.req && !port.gnt) begin
         waited++;
@@ -39,12 +35,11 @@ module cist_core_slice_tb_bufrd
       // Every request is granted within eight cycles
       allow_q <= (($urandom % 100) < grant_pct) || (waited >= 6);
 
-      stage_valid_q <= port.req && port.gnt;
-      stage_sel_q <= port.buf_sel;
-      stage_row_q <= port.row;
-      port.rvalid <= stage_valid_q;
-      if (stage_valid_q) begin
-        port.rdata <= images[stage_sel_q].row(stage_row_q);
+      // The row is driven in the rvalid cycle only, as the bank RAM output
+      // moves on with the next read
+      port.rvalid <= port.req && port.gnt;
+      if (port.req && port.gnt) begin
+        port.rdata <= images[port.buf_sel].row(port.row);
       end else begin
         port.rdata <= {ROW_W{1'bx}};
       end
