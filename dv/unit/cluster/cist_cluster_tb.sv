@@ -191,6 +191,7 @@ module cist_cluster_tb;
 
   bit                  probe_on;
   bit                  probe_granted;
+  bit                  probe_sent;
   longint              probe_due;
 
   function automatic void tb_fail(string msg);
@@ -252,7 +253,7 @@ module cist_cluster_tb;
       if (rvalid[p]) begin
         if (port_expect[p].size() == 0 || port_expect[p][0].due != cyc) begin
           if (!(probe_on && p == PORTS - 1 && probe_due == cyc)) begin
-            tb_fail($sformatf("port %0d read data without a grant two cycles before", p));
+            tb_fail($sformatf("port %0d read data without a grant the cycle before", p));
           end
         end else begin
           if (rdata[p] !== port_expect[p][0].data) begin
@@ -263,7 +264,7 @@ module cist_cluster_tb;
           reads_checked++;
         end
       end else if (port_expect[p].size() != 0 && port_expect[p][0].due == cyc) begin
-        tb_fail($sformatf("port %0d read data missing two cycles after grant", p));
+        tb_fail($sformatf("port %0d read data missing the cycle after grant", p));
         void'(port_expect[p].pop_front());
       end
     end
@@ -314,7 +315,7 @@ module cist_cluster_tb;
       R_WAIT: begin
         if (gnt[p]) begin
           if (waited[p] > max_wait) max_wait = waited[p];
-          entry.due  = cyc + 2;
+          entry.due  = cyc + 1;
           entry.data = model.row(bound[j], int'(row_drive[p]));
           port_expect[p].push_back(entry);
           if (reader_busy(j) && (contend || $urandom_range(0, 2) == 0)) begin
@@ -619,12 +620,12 @@ module cist_cluster_tb;
       if (gnt[PORTS-1] && !probe_granted) begin
         if (reset_now) tb_fail("probe granted in reset");
         probe_granted = 1;
-        probe_due     = cyc + 2;
+        probe_due     = cyc + 1;
         req_drive[PORTS-1] <= 1'b0;
       end else if (probe_granted && cyc == probe_due) begin
         if (!rvalid[PORTS-1]) tb_fail("probe read data missing");
         probe_on = 0;
-      end else if (!probe_granted && !reset_now) begin
+      end else if (!probe_granted && !reset_now && probe_sent) begin
         waited[PORTS-1]++;
         if (waited[PORTS-1] > GNT_LIMIT + 1) begin
           tb_fail("probe not granted after reset");
@@ -633,8 +634,10 @@ module cist_cluster_tb;
       end
     end
 
+    // A reset waits until a verdict in a slot pair has left the ring stop,
+    // which is a cycle after SLOT1 went in
     next_reset = 0;
-    if (!slot_phase && (sys_reset_req > 0 || mgr_reset_req > 0)) begin
+    if (!slot_phase && !sig_seen && (sys_reset_req > 0 || mgr_reset_req > 0)) begin
       next_reset = 1;
       if (sys_reset_req > 0) begin
         sys_rst_n <= 1'b0;
@@ -665,6 +668,7 @@ module cist_cluster_tb;
         sel_drive[PORTS-1] <= 1'b1;
         row_drive[PORTS-1] <= ROW_IDX_W'(3);
         waited[PORTS-1] = 0;
+        probe_sent = 1;
       end
     end else begin
       for (int j = 0; j < CORES; j++) step_agent(j);
@@ -1061,6 +1065,7 @@ module cist_cluster_tb;
     wait_cycles(150);
     probe_on      = 1;
     probe_granted = 0;
+    probe_sent    = 0;
     mgr_reset_req = 3;
     while (!reset_now) @(posedge clk);
     bind_enable   = '{default: 0};
@@ -1148,6 +1153,7 @@ module cist_cluster_tb;
     wait_cycles(100);
     probe_on      = 1;
     probe_granted = 0;
+    probe_sent    = 0;
     sys_reset_req = 3;
     while (!reset_now) @(posedge clk);
     bind_enable   = '{default: 0};
