@@ -28,11 +28,14 @@ module cist_cluster_sched
     input  logic     [CORES_PER_CLUSTER-1:0] unbind_i,
     input  logic     [CORES_PER_CLUSTER-1:0] bound_buf_i,
     input  logic     [CORES_PER_CLUSTER-1:0] verdict_i,
+    input  logic     [CORES_PER_CLUSTER-1:0] pass_i,
+    input  logic     [           SNIP_W-1:0] pass_snippet_i[CORES_PER_CLUSTER],
+    input  logic     [          EPOCH_W-1:0] pass_epoch_i  [CORES_PER_CLUSTER],
     input  logic     [CORES_PER_CLUSTER-1:0] blocked_i,
     input  logic     [CORES_PER_CLUSTER-1:0] busy_i,
     output logic     [CORES_PER_CLUSTER-1:0] want_o,
     output logic                             active_buf_o,
-    output run_hdr_t                         hdr_o       [CORES_PER_CLUSTER],
+    output run_hdr_t                         hdr_o         [CORES_PER_CLUSTER],
 
     // Buffers and status
     output logic fill_buf_o,
@@ -44,12 +47,17 @@ module cist_cluster_sched
   // Declarations
   // ==========================================================================
 
-  buf_state_e                         state_q        [NUM_BUFS];
-  buf_state_e                         state_d        [NUM_BUFS];
-  logic       [          COUNT_W-1:0] count_q        [NUM_BUFS];
-  logic       [          COUNT_W-1:0] count_d        [NUM_BUFS];
-  run_hdr_t                           hdr_q          [NUM_BUFS];
-  logic       [CORES_PER_CLUSTER-1:0] need_q         [NUM_BUFS];
+  buf_state_e                         state_q         [         NUM_BUFS];
+  buf_state_e                         state_d         [         NUM_BUFS];
+  logic       [          COUNT_W-1:0] count_q         [         NUM_BUFS];
+  logic       [          COUNT_W-1:0] count_d         [         NUM_BUFS];
+  run_hdr_t                           hdr_q           [         NUM_BUFS];
+  logic       [CORES_PER_CLUSTER-1:0] need_q          [         NUM_BUFS];
+  logic       [CORES_PER_CLUSTER-1:0] pass_hit        [         NUM_BUFS];
+  logic       [CORES_PER_CLUSTER-1:0] passed_valid_q;
+  logic       [           SNIP_W-1:0] passed_snippet_q[CORES_PER_CLUSTER];
+  logic       [          EPOCH_W-1:0] passed_epoch_q  [CORES_PER_CLUSTER];
+  logic       [CORES_PER_CLUSTER-1:0] passed_hit;
   hdr_word0_t                         word0;
   hdr_word1_t                         word1;
   logic                               unused_fields;
@@ -62,7 +70,7 @@ module cist_cluster_sched
   logic                               reopen;
   logic                               bind_any;
   logic       [          COUNT_W-1:0] binds;
-  logic       [          COUNT_W-1:0] unbinds        [NUM_BUFS];
+  logic       [          COUNT_W-1:0] unbinds         [         NUM_BUFS];
 
   logic                               open_q;
   logic                               open_d;
@@ -98,6 +106,10 @@ module cist_cluster_sched
         need_q[b] <= '0;
       end
     end else begin
+      for (int b = 0; b < NUM_BUFS; b++) begin
+        need_q[b] <= need_q[b] & ~pass_hit[b];
+      end
+
       if (start_i && start_accept_o) begin
         hdr_q[standby].snippet <= start_info_i.snippet;
         hdr_q[standby].epoch   <= start_info_i.epoch;
@@ -106,7 +118,7 @@ module cist_cluster_sched
       end
 
       if (need_i) begin
-        need_q[standby] <= need_bits_i;
+        need_q[standby] <= need_bits_i & ~passed_hit & ~pass_hit[standby];
       end
 
       if (hdr_we_i) begin
@@ -126,6 +138,50 @@ module cist_cluster_sched
           default: begin
           end
         endcase
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Own passes
+  // ==========================================================================
+
+  // Verdicts can still be on the ring when the sequencer reads a need mask.
+  // A pass clears the core's need bit of a buffer with the same snippet and
+  // tag, and the last pass of each core masks a need flit that comes later.
+  always_comb begin
+    for (int b = 0; b < NUM_BUFS; b++) begin
+      for (int j = 0; j < CORES_PER_CLUSTER; j++) begin
+        pass_hit[b][j] = pass_i[j] && (pass_snippet_i[j] == hdr_q[b].snippet)
+                      && (pass_epoch_i[j] == hdr_q[b].epoch);
+      end
+    end
+    for (int j = 0; j < CORES_PER_CLUSTER; j++) begin
+      passed_hit[j] = passed_valid_q[j] && (passed_snippet_q[j] == hdr_q[standby].snippet)
+                   && (passed_epoch_q[j] == hdr_q[standby].epoch);
+    end
+  end
+
+  // An epoch open forgets the passes, even one in the same cycle, because the
+  // 4-bit tag wraps and a pass in that cycle belongs to the old epoch.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      passed_valid_q <= '0;
+      for (int j = 0; j < CORES_PER_CLUSTER; j++) begin
+        passed_snippet_q[j] <= '0;
+        passed_epoch_q[j]   <= '0;
+      end
+    end else begin
+      for (int j = 0; j < CORES_PER_CLUSTER; j++) begin
+        if (reopen) begin
+          passed_valid_q[j] <= 1'b0;
+        end else if (pass_i[j]) begin
+          passed_valid_q[j] <= 1'b1;
+        end
+        if (pass_i[j]) begin
+          passed_snippet_q[j] <= pass_snippet_i[j];
+          passed_epoch_q[j]   <= pass_epoch_i[j];
+        end
       end
     end
   end

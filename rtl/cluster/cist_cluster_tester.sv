@@ -57,6 +57,9 @@ module cist_cluster_tester
   logic       [    CORES-1:0]                result_ack;
   logic       [    CORES-1:0]                fill;
   verdict_t                                  fill_verdict     [    CORES];
+  logic       [    CORES-1:0]                pass;
+  logic       [   SNIP_W-1:0]                pass_snippet     [    CORES];
+  logic       [  EPOCH_W-1:0]                pass_epoch       [    CORES];
   logic       [    CORES-1:0]                pending;
   logic       [    CORES-1:0]                verdict_busy;
   logic       [    CORES-1:0]                quarantined;
@@ -151,6 +154,14 @@ module cist_cluster_tester
     );
   end
 
+  // Verdicts that set the pass bit
+  for (genvar j = 0; j < CORES; j++) begin : g_pass
+    assign pass[j] = fill[j] && ((fill_verdict[j].meta.vclass == CLASS_PASS)
+                              || (fill_verdict[j].meta.vclass == CLASS_TRANSIENT));
+    assign pass_snippet[j] = fill_verdict[j].meta.snippet;
+    assign pass_epoch[j] = fill_verdict[j].meta.epoch;
+  end
+
   // A core with a verdict queued or in classification gets no new run
   assign blocked = quarantined_next | pending | fill;
   assign busy    = verdict_busy | pending;
@@ -178,6 +189,9 @@ module cist_cluster_tester
       .unbind_i      (unbind_req),
       .bound_buf_i   (bound_buf),
       .verdict_i     (fill),
+      .pass_i        (pass),
+      .pass_snippet_i(pass_snippet),
+      .pass_epoch_i  (pass_epoch),
       .blocked_i     (blocked),
       .busy_i        (busy),
       .want_o        (want),
