@@ -970,10 +970,12 @@ module cist_cluster_tb;
     load(make_image(20, tag, 0, 4'b0001));
     rotate();
     run_once(0, PLAN_PASS, CLASS_TRANSIENT, "transient");
-    load(make_image(20, tag, 0, 4'b0001));
+
+    // Passed snippets are not run again in the epoch, so the failures take new ones
+    load(make_image(24, tag, 0, 4'b0001));
     rotate();
     run_once(0, PLAN_HANG, CLASS_FIRST, "hang");
-    load(make_image(21, tag, 0, 4'b0001));
+    load(make_image(25, tag, 0, 4'b0001));
     rotate();
     run_once(0, PLAN_ERRANT, CLASS_PERMANENT, "permanent");
     drain_verdicts("permanent");
@@ -1026,6 +1028,64 @@ module cist_cluster_tb;
     quiet_check("verdict sent");
     if (!want[1]) tb_fail("slot 1 not wanted after its verdict left");
     auto_slots = 1;
+
+    // ------------------------------------------------------------------------
+    // A pass drops the need bit of an image of the same snippet and epoch
+    // ------------------------------------------------------------------------
+
+    // Slot 0 is still running snippet 23 when the next image of 23 becomes
+    // active, and its TRANSIENT verdict drops its need bit there
+    load(make_image(23, tag, 0, 4'b0001));
+    rotate();
+    model.last_class[0] = -1;
+    plan[0]             = PLAN_PASS;
+    hold[0]             = 1;
+    bind_enable[0]      = 1;
+    while (astate[0] != A_READ) @(posedge clk);
+    bind_enable[0] = 0;
+    load(make_image(23, tag, 0, 4'b0001));
+    rotate();
+    quiet_check("same snippet rotated in during a run");
+    if (!want[0]) tb_fail("slot 0 not wanted before its pass");
+    hold[0] = 0;
+    wait_verdict(0, "pass during the next window");
+    wait_agents_idle("pass during the next window");
+    if (model.last_class[0] != int'(CLASS_TRANSIENT)) begin
+      tb_fail($sformatf("pass during the next window: class %0d, expected %0d",
+                        model.last_class[0], CLASS_TRANSIENT));
+    end
+    quiet_check("need dropped by a pass on the other buffer");
+    if (want[0]) tb_fail("slot 0 wanted for a snippet it has just passed");
+
+    // Slot 2 passes snippet 71 before the need flit of the next image of 71
+    load(make_image(71, tag, 0, 4'b0100));
+    rotate();
+    run_once(2, PLAN_PASS, CLASS_PASS, "pass before a need flit");
+    load(make_image(71, tag, 0, 4'b0100));
+    rotate();
+    quiet_check("need flit after the pass");
+    if (want[2]) tb_fail("slot 2 wanted although it passed before the need flit");
+
+    // A failure keeps the need bit
+    load(make_image(72, tag, 0, 4'b1000));
+    rotate();
+    run_once(3, PLAN_MISMATCH, CLASS_FIRST, "failure before a need flit");
+    load(make_image(72, tag, 0, 4'b1000));
+    rotate();
+    quiet_check("need flit after a failure");
+    if (!want[3]) tb_fail("slot 3 not wanted for the retry of its failure");
+    run_once(3, PLAN_PASS, CLASS_TRANSIENT, "retry after a kept need bit");
+
+    // An epoch open forgets the passes, here with the tag unchanged as after a wrap
+    send_cmd(CMD_EPOCH_OPEN, 0, tag);
+    load(make_image(71, tag, 0, 4'b0100));
+    rotate();
+    quiet_check("need flit after an epoch open");
+    if (!want[2]) tb_fail("slot 2 not wanted after an epoch open");
+    if (model.needs_dropped < 2) begin
+      tb_fail($sformatf("%0d need bits dropped by passes, expected at least 2",
+                        model.needs_dropped));
+    end
 
     // ------------------------------------------------------------------------
     // Epoch tags, epoch close and a bad image

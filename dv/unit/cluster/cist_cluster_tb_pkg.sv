@@ -88,6 +88,10 @@ package cist_cluster_tb_pkg;
     bit                       open;
     logic         [      3:0] open_tag;
     bit                       given          [CORES];
+    bit                       passed_valid   [CORES];
+    logic         [      7:0] passed_snippet [CORES];
+    logic         [      3:0] passed_epoch   [CORES];
+    int                       needs_dropped;
 
     bit                       quar           [CORES];
     bit                       suspect_valid  [CORES];
@@ -105,6 +109,7 @@ package cist_cluster_tb_pkg;
       this.cluster_id = cluster_id;
       errors          = 0;
       verdicts_sent   = 0;
+      needs_dropped   = 0;
       foreach (class_seen[i]) class_seen[i] = 0;
       foreach (last_class[j]) last_class[j] = -1;
       sys_reset();
@@ -136,6 +141,7 @@ package cist_cluster_tb_pkg;
       for (int j = 0; j < CORES; j++) begin
         given[j]        = 0;
         expect_valid[j] = 0;
+        passed_valid[j] = 0;
       end
     endfunction
 
@@ -171,7 +177,16 @@ package cist_cluster_tb_pkg;
           end
         end
         FLIT_IMG_NEED: begin
-          if (filling) need[fill_buf] = flit.data[CORES*cluster_id+:CORES];
+          if (filling) begin
+            need[fill_buf] = flit.data[CORES*cluster_id+:CORES];
+            for (int j = 0; j < CORES; j++) begin
+              if (passed_valid[j] && passed_snippet[j] == snippet[fill_buf] &&
+                  passed_epoch[j] == epoch[fill_buf] && need[fill_buf][j]) begin
+                need[fill_buf][j] = 0;
+                needs_dropped++;
+              end
+            end
+          end
         end
         FLIT_IMG_DATA: begin
           if (filling) begin
@@ -200,6 +215,7 @@ package cist_cluster_tb_pkg;
             CMD_EPOCH_OPEN: begin
               open     = 1;
               open_tag = cmd.epoch;
+              for (int j = 0; j < CORES; j++) passed_valid[j] = 0;
             end
             CMD_EPOCH_CLOSE: open = 0;
             CMD_QUAR_SET, CMD_QUAR_CLR, CMD_SUSPECT_CLR: begin
@@ -316,6 +332,20 @@ package cist_cluster_tb_pkg;
         v.meta.vclass      = CLASS_FIRST;
         suspect_valid[j]   = 1;
         suspect_snippet[j] = snippet[b];
+      end
+
+      // A pass also drops the core's need bit of any image of the same
+      // snippet and epoch, held now or received later in the epoch
+      if (passed) begin
+        for (int k = 0; k < 2; k++) begin
+          if (snippet[k] == snippet[b] && epoch[k] == epoch[b] && need[k][j]) begin
+            need[k][j] = 0;
+            if (k != b) needs_dropped++;
+          end
+        end
+        passed_valid[j]   = 1;
+        passed_snippet[j] = snippet[b];
+        passed_epoch[j]   = epoch[b];
       end
 
       if (b == active && state[b] == M_ACTIVE) given[j] = 1;
