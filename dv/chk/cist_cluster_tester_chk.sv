@@ -33,15 +33,18 @@ module cist_cluster_tester_chk
     input logic                     row_bank,
 
     // Core slots
-    input logic [CORES-1:0] bind_req,
-    input logic [CORES-1:0] unbind_req,
-    input logic [CORES-1:0] bound_buf,
-    input logic [CORES-1:0] want,
-    input logic [CORES-1:0] quarantined,
-    input logic [CORES-1:0] result_valid,
-    input logic [CORES-1:0] result_ack,
-    input logic [CORES-1:0] fill,
-    input logic [CORES-1:0] pending,
+    input logic     [CORES-1:0] bind_req,
+    input logic     [CORES-1:0] unbind_req,
+    input logic     [CORES-1:0] bound_buf,
+    input logic     [CORES-1:0] want,
+    input logic     [CORES-1:0] quarantined,
+    input logic     [CORES-1:0] result_valid,
+    input logic     [CORES-1:0] result_ack,
+    input logic     [CORES-1:0] fill,
+    input verdict_t             fill_verdict[CORES],
+    input logic     [CORES-1:0] pending,
+    input logic                 epoch_open,
+    input run_hdr_t             active_hdr,
 
     // Read ports
     input logic [ RD_PORTS-1:0]                port_req,
@@ -158,6 +161,33 @@ module cist_cluster_tester_chk
   // ==========================================================================
 
   for (genvar j = 0; j < CORES; j++) begin : g_core
+    logic               passed_valid;
+    logic [ SNIP_W-1:0] passed_snippet;
+    logic [EPOCH_W-1:0] passed_epoch;
+    logic               gives_pass;
+
+    // Last pass of the core in the open epoch
+    assign gives_pass = fill[j] && ((fill_verdict[j].meta.vclass == CLASS_PASS)
+                                 || (fill_verdict[j].meta.vclass == CLASS_TRANSIENT));
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || epoch_open) begin
+        passed_valid <= 1'b0;
+      end else if (gives_pass) begin
+        passed_valid <= 1'b1;
+      end
+      if (gives_pass) begin
+        passed_snippet <= fill_verdict[j].meta.snippet;
+        passed_epoch   <= fill_verdict[j].meta.epoch;
+      end
+    end
+
+    a_want_passed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      want[j] |-> !(passed_valid && (passed_snippet == active_hdr.snippet)
+                    && (passed_epoch == active_hdr.epoch)))
+    else $error("slot %0d wanted for a snippet it has passed in this epoch", j);
+
     a_entry_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       fill[j] |-> !pending[j] && !(meta_due && (meta_slot == SLOT_W'(j))))
@@ -261,7 +291,10 @@ bind cist_cluster_tester cist_cluster_tester_chk u_chk (
     .result_valid (result_valid),
     .result_ack   (result_ack),
     .fill         (fill),
+    .fill_verdict (fill_verdict),
     .pending      (pending),
+    .epoch_open   (cmd && (cmd_info.op == cist_pkg::CMD_EPOCH_OPEN)),
+    .active_hdr   (u_sched.hdr_q[active_buf]),
     .port_req     (port_req),
     .port_buf     (port_buf),
     .port_row     (port_row),

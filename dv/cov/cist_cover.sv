@@ -125,8 +125,20 @@ module cist_cluster_sched_cov (
     input logic standby_ready,
     input logic standby_filling,
     input logic end_i,
-    input logic end_good_i
+    input logic end_good_i,
+
+    // Own passes against the need bits
+    input logic [cist_pkg::CORES_PER_CLUSTER-1:0] pass_hit,
+    input logic [cist_pkg::CORES_PER_CLUSTER-1:0] need_active,
+    input logic [cist_pkg::CORES_PER_CLUSTER-1:0] bound_buf,
+    input logic                                   active,
+    input logic                                   need_masked
 );
+
+  logic pass_drops_need;
+
+  // A pass on the retiring buffer drops a need bit of the active one
+  assign pass_drops_need = (pass_hit & need_active & (active ? ~bound_buf : bound_buf)) != '0;
 
   c_rotate_unbound :
   cover property (@(posedge clk_i) disable iff (!rst_ni) rotate && bound_none && !bind_any);
@@ -140,6 +152,10 @@ module cist_cluster_sched_cov (
   cover property (@(posedge clk_i) disable iff (!rst_ni) close && standby_ready);
   c_image_end_bad :
   cover property (@(posedge clk_i) disable iff (!rst_ni) end_i && !end_good_i && standby_filling);
+  c_pass_drops_need :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pass_drops_need);
+  c_need_masked :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) need_masked);
 
 endmodule
 
@@ -154,7 +170,12 @@ bind cist_cluster_sched cist_cluster_sched_cov u_cov (
     .standby_ready  (state_q[standby] == BUF_READY),
     .standby_filling(state_q[standby] == BUF_FILLING),
     .end_i          (end_i),
-    .end_good_i     (end_good_i)
+    .end_good_i     (end_good_i),
+    .pass_hit       (pass_hit[active_q]),
+    .need_active    (need_q[active_q]),
+    .bound_buf      (bound_buf_i),
+    .active         (active_q),
+    .need_masked    (need_i && ((need_bits_i & passed_hit) != '0))
 );
 
 // ============================================================================
