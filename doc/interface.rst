@@ -640,6 +640,18 @@ open epoch's, its need bit is set, it has not given a verdict in this window
 and it is not quarantined. Each core gives at most one verdict per window. An
 aborted run gives none.
 
+A core's need bit for an image is taken from the image's need mask and is
+cleared by the cluster when the core gives a PASS or TRANSIENT verdict with
+the image's snippet and tag, whichever buffer the run was bound to. The need
+mask is read while verdicts can still be on the ring, and this keeps a core
+from running a snippet whose pass is already on its way to the fault manager.
+The cluster also holds the snippet and tag of each core's last PASS or
+TRANSIENT verdict until the next EPOCH_OPEN command or manager reset, and a
+need mask for that snippet and tag that arrives later has the core's bit
+cleared. Only the last such verdict is held, so a core that passes another
+snippet before a stale need mask of the first arrives can run the first
+again. The fault manager records that pass once (section 9.3).
+
 9.3 Fault manager
 -----------------
 
@@ -719,6 +731,8 @@ The outcome of requests that meet on one resource is listed below.
    QUAR_CLR while the core is claimed              takes effect at its release
    verdict and APB read of one pass bitmap row     order free, the read returns either value
    two verdicts for one bitmap row                 applied in arrival order, both recorded
+   pass and need flit of one snippet in one cycle  the need bit is cleared
+   pass verdict and EPOCH_OPEN in one cycle        the pass is not held for later need masks
    ==============================================  ===================================================
 
 12 Test-access wrapper

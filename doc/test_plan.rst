@@ -123,6 +123,8 @@ point is measured by line and branch coverage alone.
                                                                ``t_rotation``                      ``c_rotate_bound``,
                                                                                                    ``c_rotate_bound3``,
                                                                                                    ``c_rotate_bind``, ``c_stale_guard``
+   need bits cleared by the core's own passes    9.2           ``unit-cluster``,                   ``c_pass_drops_need``,
+                                                               ``t_coverage``                      ``c_need_masked``
    retry queue                                   9.3           ``unit-seq-fm``, ``t_faults``,      ``c_retry_queued``,
                                                                ``t_retry_bad``, ``t_transient``    ``c_retry_full``, ``c_retry_drop``
    syndrome log                                  9.3           ``unit-seq-fm``, ``t_log_full``     ``c_log_write``, ``c_log_overflow``
@@ -202,6 +204,8 @@ and cross cell must be hit.
    ``c_rotate_bind``         ``cist_cluster_sched``  a bind in the rotate cycle
    ``c_ready_closed``        ``cist_cluster_sched``  an epoch close frees a ready buffer
    ``c_image_end_bad``       ``cist_cluster_sched``  a filling buffer receives a bad end marker
+   ``c_pass_drops_need``     ``cist_cluster_sched``  a pass on the retiring buffer clears an active need bit
+   ``c_need_masked``         ``cist_cluster_sched``  a need mask arrives after a pass and has a bit cleared
    ``cg_verdict``            ``cist_verdict``        one bin per verdict class and one per cause
    ``cg_failure``            ``cist_verdict``        FIRST and PERMANENT crossed with MISMATCH, HANG and ERRANT
    ``c_quar_by_verdict``     ``cist_verdict``        a PERMANENT verdict quarantines the core
