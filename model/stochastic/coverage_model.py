@@ -159,12 +159,37 @@ def predict_target_time(chain, window, args, limit):
 # Monte Carlo model
 # ============================================================================
 
-# Idle and busy periods per core
-def idle_gaps(rng, cores, idle_mean, busy_mean, idle_fraction, limit):
+# Time to empty a job queue that holds the given number of jobs, with Poisson
+# arrivals and exponential jobs. A busy period starts with one job.
+def queue_busy(rng, jobs, idle_mean, busy_mean):
+    job_mean = idle_mean * busy_mean / (idle_mean + busy_mean)
+    waiting  = np.array(jobs, dtype=np.int64)
+    busy     = np.zeros(waiting.shape)
+    while True:
+        serving = waiting > 0
+        if not serving.any():
+            return busy
+        service           = rng.exponential(job_mean, int(serving.sum()))
+        busy[serving]    += service
+        waiting[serving] += rng.poisson(service / idle_mean) - 1
+
+
+# Idle and busy periods per core. A queued core starts with the stationary
+# queue length, geometric given that it is busy.
+def idle_gaps(rng, cores, idle_mean, busy_mean, idle_fraction, limit, periods):
     pairs = int(2 * limit / (idle_mean + busy_mean)) + 64
     idle  = rng.exponential(idle_mean, (cores, pairs))
-    busy  = rng.exponential(busy_mean, (cores, pairs))
-    lead  = np.where(rng.random(cores) < idle_fraction, 0.0, rng.exponential(busy_mean, cores))
+    queue = periods == "queue"
+    if queue:
+        busy = queue_busy(rng, np.ones((cores, pairs)), idle_mean, busy_mean)
+    else:
+        busy = rng.exponential(busy_mean, (cores, pairs))
+    start = rng.random(cores) >= idle_fraction
+    if queue:
+        jobs = rng.geometric(idle_fraction, cores)
+        lead = np.where(start, queue_busy(rng, jobs, idle_mean, busy_mean), 0.0)
+    else:
+        lead = np.where(start, rng.exponential(busy_mean, cores), 0.0)
     starts = lead[:, None] + np.cumsum(idle + busy, axis=1) - (idle + busy)
     ends   = starts + idle
     if (starts[:, -1] < 1.5 * limit).any():
@@ -176,7 +201,7 @@ def idle_gaps(rng, cores, idle_mean, busy_mean, idle_fraction, limit):
 def simulate(durations, window, args, seed, limit):
     rng          = np.random.default_rng(seed)
     starts, ends = idle_gaps(rng, args.cores, args.idle_mean, args.busy_mean,
-                             args.idle_fraction, limit)
+                             args.idle_fraction, limit, args.busy_periods)
     count        = len(durations)
     passed       = np.full((args.cores, count), math.inf)
     free         = [0.0] * args.cores
@@ -207,8 +232,12 @@ def simulate(durations, window, args, seed, limit):
         duration      = durations[snippet]
         bound_end     = rotation
 
-        # Runs of this window
+        # Runs of this window. The pick read the pass map before the runs of
+        # the last window ended, but the cluster drops the need bit of a core
+        # whose pass it has given, so that core does not run the snippet again.
         for core in needing:
+            if math.isfinite(passed[core, snippet]):
+                continue
             core_starts, core_ends = starts[core], ends[core]
             time = max(rotation, free[core])
             while True:
@@ -278,6 +307,8 @@ def main():
     parser.add_argument("--idle-fraction", type=float, default=IDLE_FRACTION)
     parser.add_argument("--image-cycles", type=float, default=IMAGE_CYCLES)
     parser.add_argument("--opening-cycles", type=float, default=OPEN_CYCLES)
+    parser.add_argument("--busy-periods", choices=("queue", "exponential"), default="queue",
+                        help="busy periods of a core that queues its jobs, or exponential")
     parser.add_argument("--runs", type=int, default=20)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--sweep", nargs="?", const=SWEEP, default=None,
@@ -296,6 +327,8 @@ def main():
           f"O {args.overhead:.0f}, idle mean {args.idle_mean:.0f}, "
           f"idle fraction {args.idle_fraction}, T {args.horizon:.0f}, "
           f"{args.runs} runs from seed {args.seed}")
+    print(f"busy periods: {args.busy_periods} in the simulated runs, "
+          f"exponential in the analytic chain")
     print()
     print(f"  {'window':>6}   {'passed by T':<41}  "
           f"{'99% passed, Mcycles':<19}   {'aborts per':>12}")

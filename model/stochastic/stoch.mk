@@ -16,11 +16,12 @@ STOCH_OVERHEAD ?= 150
 STOCH_HORIZON  ?= 3000000
 STOCH_RUNS     ?= 20
 STOCH_SEED     ?= 1
+STOCH_BUSY     ?= queue
 STOCH_SWEEP    ?= 2000,4000,6000,8000,10000,12000,15000,20000,30000,40000,50000,60000
 
 STOCH_ARGS      = --cores $(STOCH_CORES) --lengths $(STOCH_LENGTHS) --stretch $(STOCH_STRETCH) \
                   --overhead $(STOCH_OVERHEAD) --horizon $(STOCH_HORIZON) \
-                  --runs $(STOCH_RUNS) --seed $(STOCH_SEED)
+                  --runs $(STOCH_RUNS) --seed $(STOCH_SEED) --busy-periods $(STOCH_BUSY)
 
 .PHONY: stoch stoch-sweep
 
