@@ -650,7 +650,8 @@ TRANSIENT verdict until the next EPOCH_OPEN command or manager reset, and a
 need mask for that snippet and tag that arrives later has the core's bit
 cleared. Only the last such verdict is held, so a core that passes another
 snippet before a stale need mask of the first arrives can run the first
-again. The fault manager records that pass once (section 9.3).
+again. The fault manager does not record that pass a second time (section
+9.3).
 
 9.3 Fault manager
 -----------------
