@@ -140,7 +140,7 @@ proofs and the tests found later, are listed below.
      - The bound for an abort in END is max(RST_PULSE, 2) + 1 cycles, well inside 48.
      - formal ``core-iso-pulse1``
    * - S10
-     - Late in an epoch one snippet is in both buffers of a cluster. A core passes it on the retiring buffer after the need mask of the active one was read, or its pass is still on the ring when the mask is read, and it runs the snippet again. The run adds no coverage and holds its buffer, which delays the next image. Found by comparing ``make coverage-target`` with the stochastic model. At 16 clusters it happened twice in 1,958 claims, once each way.
+     - Late in an epoch one snippet is in both buffers of a cluster. A core passes it on the retiring buffer after the need mask of the active one was read, or its pass is still on the ring when the mask is read, and it runs the snippet again. The run adds no coverage and holds its buffer, which delays the next image. Found by comparing ``make coverage-target`` with the stochastic model. At 16 clusters the run gave 1,026 pass verdicts for 1,024 pairs, one repeat each way.
      - low
      - A PASS or TRANSIENT verdict clears the core's need bit in any buffer with the same snippet and tag. The cluster holds each core's last such verdict until the next epoch open, and clears the bit in a need mask that arrives later.
      - ``unit-cluster`` (a pass during the next window of its snippet, a pass before the need flit, a failure that keeps the bit, an epoch open), assertion ``a_want_passed``, ``c_pass_drops_need``, ``c_need_masked``, ``make coverage-target``

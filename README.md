@@ -103,16 +103,21 @@ seeds of the tests. Full-size runs use 16 clusters (64 cores).
 | Job request to claim request low, worst abort | 48 cycles | 33 cycles (RST_PULSE 32), 17 (RST_PULSE 16), at 1 and 16 clusters | `make abort-full` |
 | Jobs lost to testing at 70% load | under 1% | 0.00% (7,793 jobs completed with and without testing in 1 M cycles) | `make jobloss` |
 | Core-snippet pairs passed within 3 M cycles | 99% | 100%, 99% reached after 1,540,927 cycles | `make coverage-target` |
-| Stochastic model prediction of the 99% point | | 1.309 M cycles (analytic), 1.320 M (Monte Carlo) | `make coverage-target` |
-| Run-time stretch under bank contention | | 1.003 overall, 1.013 worst snippet | `make stretch` |
+| Stochastic model prediction of the 99% point | | 1.494 M cycles (Monte Carlo, median of 20 runs with queued jobs), 1.310 M (analytic chain, exponential busy periods) | `make coverage-target` |
+| Run-time stretch under bank contention | | 1.004 overall, 1.010 worst snippet | `make stretch` |
 | 4 KiB image, first R beat to last cluster claiming | about 530 cycles | 545 cycles (530 at one cluster) | `make delivery` |
-| Clock, full size, slow corner, before layout | 333 MHz (3000 ps) | worst slack +688 ps on clk, +6866 ps on wrck | `make synth` |
-| Area, full size | | 962,508 cells, 224,487 flops, 133 macros | `make synth` |
+| Clock, full size, slow corner, before layout | 333 MHz (3000 ps) | worst slack +545 ps on clk, +6799 ps on wrck (one thread) | `make synth SYN_THREADS=1` |
+| Area, full size | | 969,158 cells, 225,320 flops, 133 macros | `make synth SYN_THREADS=1` |
 
-The stochastic model is optimistic by about 15% against the measured 99%
-point. It counts a pair once per window, while the block reads the need mask
-when the standby buffers come free, before the verdicts of runs that just
-ended have all arrived, so some cores run a snippet they have already passed.
+A core no longer runs a snippet whose pass it has already given
+(specification, section 9.2). The run now gives 1,024 pass verdicts for its
+1,024 pairs, where it gave 1,026 before that change, and its 99% point is the
+same 1,540,927 cycles. The difference from the model comes from the job load
+instead. The testbench queues the jobs of each core, so a busy period has the
+mean of an exponential one and a much longer tail, and a core that misses a
+window can still be busy at the next window of that snippet. The Monte Carlo
+runs of the model draw busy periods from such a queue. The analytic chain
+keeps exponential ones and is optimistic.
 
 ## Verification
 
@@ -159,7 +164,7 @@ test or run that covers each finding.
 |---|---|
 | Layout (`make pnr`), equivalence of routed netlists, gate-level test from X | not run. Timing is from synthesis only |
 | Area above the plan | one cluster with its four cores is about 53,000 cells against the plan's 45,000. The core slice holds two 32-byte line buffers and a registered header copy, and keeping register polarity adds an inverter after every flop |
-| Stochastic model against measurement | the model predicts 99% of pairs after 1.31 M cycles and 1.54 M were measured, because a verdict still on the ring when the need mask is read lets a core run a snippet it has just passed |
+| Analytic coverage model | the chain assumes exponential busy periods and predicts 99% of pairs after 1.31 M cycles where 1.54 M were measured. The Monte Carlo runs queue the jobs as the testbench does and predict 1.49 M |
 | Loose cycle limits | the image builder sets 8 x retire count + 4000 cycles, 2.3 to 4.6 times the measured runs, which delays hang detection |
 | Retry queue full | covered only by the reference model's self-test, because at the top level each window adds at most one retry |
 | Two cover points not hit | a grant in the same cycle as a rotate command (`c_rotate_bind`) and a full retry queue (`c_retry_full`) have no test yet, so the `coverage` check fails and is listed in `dv/known_issues.lst` |
