@@ -1051,8 +1051,11 @@ module cist_cluster_tb;
     wait_verdict(0, "pass during the next window");
     wait_agents_idle("pass during the next window");
     if (model.last_class[0] != int'(CLASS_TRANSIENT)) begin
-      tb_fail($sformatf("pass during the next window: class %0d, expected %0d",
-                        model.last_class[0], CLASS_TRANSIENT));
+      tb_fail($sformatf(
+              "pass during the next window: class %0d, expected %0d",
+              model.last_class[0],
+              CLASS_TRANSIENT
+              ));
     end
     quiet_check("need dropped by a pass on the other buffer");
     if (want[0]) tb_fail("slot 0 wanted for a snippet it has just passed");
@@ -1083,8 +1086,8 @@ module cist_cluster_tb;
     quiet_check("need flit after an epoch open");
     if (!want[2]) tb_fail("slot 2 not wanted after an epoch open");
     if (model.needs_dropped < 2) begin
-      tb_fail($sformatf("%0d need bits dropped by passes, expected at least 2",
-                        model.needs_dropped));
+      tb_fail($sformatf("%0d need bits dropped by passes, expected at least 2", model.needs_dropped
+              ));
     end
 
     // ------------------------------------------------------------------------
