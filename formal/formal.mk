@@ -47,6 +47,8 @@ $(eval $(call formal_proof,async-fifo-depth4,formal/async_fifo/cist_async_fifo.s
 $(eval $(call formal_proof,async-fifo-depth8,formal/async_fifo/cist_async_fifo.sby,depth8))
 $(eval $(call formal_proof,async-fifo-cover,formal/async_fifo/cist_async_fifo.sby,cover))
 $(eval $(call formal_proof,fault-mgr-prove,formal/fault_mgr/cist_fault_mgr.sby,prove))
+$(eval $(call formal_proof,wrapper-cdc-order,formal/wrapper_cdc/cist_wrapper_cdc.sby,prove))
+$(eval $(call formal_proof,wrapper-cdc-cover,formal/wrapper_cdc/cist_wrapper_cdc.sby,cover))
 
 # The pass map clears take LIB_ENTRIES cycles, too deep for a cover search.
 # The bounded search must instead break an assertion that rules out a second
@@ -122,6 +124,23 @@ formal-sva-async-fifo-vl:
 	  && $(FORMAL_VL) $(AFIFO_SVA_FILES) --top-module cist_async_fifo_sva_tb \
 	       -Mdir $(FORMAL_BUILD)/vl_afifo -o tb -j 4 \
 	  && $(FORMAL_BUILD)/vl_afifo/tb'
+
+# The token order assertions ride on the wrapper unit test, with a slow
+# wrapper clock on the third seed as in the unit target
+WRAPPER_SVA_FILES := -f dv/unit/wrapper/files.f dv/chk/cist_wrapper_fv_sva.sv
+
+FORMAL_CHECKS += formal-sva-wrapper formal-sva-wrapper-vl
+
+formal-sva-wrapper:
+	@$(CHECK) $@ bash -c 'for seed in 1 2; do \
+	  $(SIM_RUN) $(WRAPPER_SVA_FILES) $(SIM_TOP) cist_wrapper_tb $(SIM_SEED) $$seed +seed=$$seed || exit 1; done \
+	  && $(SIM_RUN) $(WRAPPER_SVA_FILES) $(SIM_TOP) cist_wrapper_tb $(SIM_SEED) 3 +seed=3 +WRCK_PS=1800'
+
+formal-sva-wrapper-vl:
+	@$(CHECK) $@ bash -c 'mkdir -p $(FORMAL_BUILD)/vl_wrapper \
+	  && $(FORMAL_VL) --x-initial unique $(WRAPPER_SVA_FILES) --top-module cist_wrapper_tb \
+	       -Mdir $(FORMAL_BUILD)/vl_wrapper -o tb -j 4 \
+	  && $(FORMAL_BUILD)/vl_wrapper/tb +verilator+quiet +verilator+seed+1 +seed=1'
 
 # ============================================================================
 # Target

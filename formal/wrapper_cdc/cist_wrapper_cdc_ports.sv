@@ -1,0 +1,93 @@
+// ============================================================================
+// cist_wrapper_cdc_ports.sv : wrapper crossing with flat ports
+// ============================================================================
+
+module cist_wrapper_cdc_ports
+  import cist_pkg::*;
+(
+    input  logic        wrck_i,
+    input  logic        wrst_ni,
+    input  logic        acc_start_i,
+    output logic        acc_busy_o,
+    output logic        acc_done_o,
+    input  logic        push_i,
+    input  logic        push_sof_i,
+    input  logic [63:0] push_data_i,
+    output logic        fifo_full_o,
+    output logic        link_up_o,
+    output logic        mgr_up_o,
+    output logic        mgr_down_o,
+
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    output logic        psel,
+    output logic        penable,
+    input  logic        pready,
+    input  logic        pslverr,
+    output logic        img_valid,
+    output logic        img_sof,
+    output logic        img_cut,
+    output logic [63:0] img_data,
+    input  logic        img_ready,
+
+    // FIFO resets and pointers, for the pointer rules
+    output logic        write_clear,
+    output logic        read_hold,
+    output logic [ 1:0] write_count,
+    output logic [ 1:0] read_count
+);
+
+  assign write_clear = !u_cdc.fifo_wrst_n;
+  assign read_hold   = !u_cdc.fifo_rrst_n;
+  assign write_count = u_cdc.u_fifo.wr_bin_q;
+  assign read_count  = u_cdc.u_fifo.rd_bin_q;
+
+  cist_apb_if apb ();
+  cist_wimg_if img ();
+
+  logic        acc_error;
+  logic [31:0] acc_rdata;
+  logic        fifo_drained;
+
+  // Register port, data tied off
+  assign psel        = apb.psel;
+  assign penable     = apb.penable;
+  assign apb.pready  = pready;
+  assign apb.prdata  = '0;
+  assign apb.pslverr = pslverr;
+
+  // Image tokens
+  assign img_valid   = img.valid;
+  assign img_sof     = img.sof;
+  assign img_cut     = img.cut;
+  assign img_data    = img.data;
+  assign img.ready   = img_ready;
+
+  cist_wrapper_cdc #(
+      .FIFO_DEPTH(2)
+  ) u_cdc (
+      .wrck_i        (wrck_i),
+      .wrst_ni       (wrst_ni),
+      .acc_start_i   (acc_start_i),
+      .acc_write_i   (1'b0),
+      .acc_addr_i    ('0),
+      .acc_wdata_i   ('0),
+      .acc_busy_o    (acc_busy_o),
+      .acc_done_o    (acc_done_o),
+      .acc_error_o   (acc_error),
+      .acc_rdata_o   (acc_rdata),
+      .push_i        (push_i),
+      .push_sof_i    (push_sof_i),
+      .push_data_i   (push_data_i),
+      .fifo_full_o   (fifo_full_o),
+      .fifo_drained_o(fifo_drained),
+      .link_up_o     (link_up_o),
+      .mgr_up_o      (mgr_up_o),
+      .mgr_down_o    (mgr_down_o),
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .reg_apb       (apb),
+      .img           (img)
+  );
+
+endmodule
