@@ -893,13 +893,26 @@ synchronises the ``wrst_ni`` pin itself. While it reads low, no APB transfer
 is started and no word is taken from the FIFO.
 
 The two sides share one crossing state. A reset of either side takes the
-crossing down. The side that was reset stays down until the other side has
-seen its reset and confirmed it, so a reset of a single cycle is never missed.
-Both FIFO pointers are cleared while the crossing is down. LINK_UP rises at
-most 8 ``wrck_i`` cycles plus 8 ``clk_i`` cycles after the later of the two
-resets ends. After a wrapper reset it also waits for the end of an APB transfer
-still in progress. Pushes are refused while the crossing is down. A register
-access accepted meanwhile waits and is then performed.
+crossing down, and it comes up again only through a clear of the FIFO in which
+both sides take part, so a reset of a single cycle is never missed. The clear
+runs in the order below.
+
+1. The wrapper side requests a clear after its own reset, or after it has
+   seen a manager reset, and refuses pushes from then on.
+2. The manager side holds its read pointer in reset and confirms the hold.
+3. The wrapper side clears its write pointer and withdraws the request.
+4. The manager side releases the read pointer once it sees the request
+   withdrawn. After a manager reset it does so only for a request that it
+   has seen low and then high since that reset.
+5. The wrapper side brings the crossing up once it sees the confirmation
+   withdrawn and no manager reset pending.
+
+LINK_UP rises at most 16 ``wrck_i`` cycles plus 12 ``clk_i`` cycles after the
+later of the two resets ends, because a request still in flight at a manager
+reset is finished and then repeated. After a wrapper reset it also waits for
+the end of an APB transfer still in progress. Pushes are refused while the
+crossing is down. A register access accepted meanwhile waits and is then
+performed.
 
 The effects of a reset of one side alone are listed below. A result not yet
 taken is one whose APB transfer has completed but whose acknowledge the wrapper

@@ -18,7 +18,8 @@ module cist_wrapper_chk
     input logic                  ack_at_wrap,
     input logic                  mgr_down_at_wrap,
     input logic                  wrap_hold_q,
-    input logic                  wrap_echo_q,
+    input logic                  wrap_down_q,
+    input logic                  mgr_echo_at_wrap,
     input logic                  write_q,
     input logic [APB_ADDR_W-1:0] addr_q,
     input logic [          31:0] wdata_q,
@@ -46,7 +47,9 @@ module cist_wrapper_chk
     input logic        wrst_at_mgr,
     input logic        mgr_down_q,
     input logic        mgr_hold_q,
-    input logic        wrap_echo_at_mgr,
+    input logic        mgr_echo_q,
+    input logic        mgr_seen_q,
+    input logic        wrap_down_at_mgr,
     input logic [31:0] result_rdata_q,
     input logic        result_error_q,
     input logic        fifo_pop,
@@ -115,11 +118,15 @@ module cist_wrapper_chk
     $error("%m: request fields changed while the request is high");
   end
 
-  a_echo_without_req :
-  assert property (@(posedge wrck_i) disable iff (!wrst_ni) wrap_echo_q |-> !req_q)
+  a_link_up_quiet :
+  assert property (@(posedge wrck_i) disable iff (!wrst_ni) $fell(
+      wrap_hold_q
+  ) |-> $past(
+      !wrap_down_q && !mgr_echo_at_wrap && !mgr_down_at_wrap
+  ))
   else begin
     failures++;
-    $error("%m: reset echo while a request is high");
+    $error("%m: link up before the echo and the manager's down flag were seen low");
   end
 
   a_push_allowed :
@@ -162,13 +169,20 @@ module cist_wrapper_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
       mgr_down_q
   ) |-> $past(
-      wrap_echo_at_mgr
+      mgr_seen_q
   ) && !$past(
-      req_at_mgr
+      wrap_down_at_mgr
   ))
   else begin
     failures++;
-    $error("%m: manager side left reset without the echo");
+    $error("%m: manager side left reset without a completed clear");
+  end
+
+  a_echo_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mgr_echo_q |-> mgr_hold_q)
+  else begin
+    failures++;
+    $error("%m: echo while the reader is not held");
   end
 
   a_pop_when_up :
@@ -300,7 +314,8 @@ bind cist_wrapper cist_wrapper_chk u_wrapper_chk (
     .ack_at_wrap     (u_cdc.ack_at_wrap),
     .mgr_down_at_wrap(u_cdc.mgr_down_at_wrap),
     .wrap_hold_q     (u_cdc.wrap_hold_q),
-    .wrap_echo_q     (u_cdc.wrap_echo_q),
+    .wrap_down_q     (u_cdc.wrap_down_q),
+    .mgr_echo_at_wrap(u_cdc.mgr_echo_at_wrap),
     .write_q         (u_cdc.write_q),
     .addr_q          (u_cdc.addr_q),
     .wdata_q         (u_cdc.wdata_q),
@@ -325,7 +340,9 @@ bind cist_wrapper cist_wrapper_chk u_wrapper_chk (
     .wrst_at_mgr     (u_cdc.wrst_at_mgr),
     .mgr_down_q      (u_cdc.mgr_down_q),
     .mgr_hold_q      (u_cdc.mgr_hold_q),
-    .wrap_echo_at_mgr(u_cdc.wrap_echo_at_mgr),
+    .mgr_echo_q      (u_cdc.mgr_echo_q),
+    .mgr_seen_q      (u_cdc.mgr_seen_q),
+    .wrap_down_at_mgr(u_cdc.wrap_down_at_mgr),
     .result_rdata_q  (u_cdc.result_rdata_q),
     .result_error_q  (u_cdc.result_error_q),
     .fifo_pop        (u_cdc.fifo_pop),

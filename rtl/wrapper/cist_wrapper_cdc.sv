@@ -54,8 +54,7 @@ module cist_wrapper_cdc
   // Wrapper side
   logic                    wrap_down_q;
   logic                    wrap_hold_q;
-  logic                    wrap_clear_q;
-  logic                    wrap_echo_q;
+  logic                    wrap_clear;
   logic                    mgr_down_at_wrap;
   logic                    mgr_echo_at_wrap;
   logic                    mgr_up_at_wrap;
@@ -76,8 +75,9 @@ module cist_wrapper_cdc
   logic                    mgr_down_q;
   logic                    mgr_hold_q;
   logic                    mgr_echo_q;
+  logic                    mgr_armed_q;
+  logic                    mgr_seen_q;
   logic                    wrap_down_at_mgr;
-  logic                    wrap_echo_at_mgr;
   logic                    wrst_at_mgr;
   logic                    req_at_mgr;
   logic                    mgr_idle;
@@ -155,39 +155,45 @@ module cist_wrapper_cdc
   );
 
   cist_sync #(
-      .WIDTH      (3),
-      .RESET_VALUE(3'b000)
+      .WIDTH      (2),
+      .RESET_VALUE(2'b00)
   ) u_wrap_state_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .d_i   ({wrap_echo_q, wrst_ni, req_q}),
-      .q_o   ({wrap_echo_at_mgr, wrst_at_mgr, req_at_mgr})
+      .d_i   ({wrst_ni, req_q}),
+      .q_o   ({wrst_at_mgr, req_at_mgr})
   );
 
   // ==========================================================================
   // Reset handshake, wrapper side
   // ==========================================================================
 
-  // A side stays down after its own reset until the other side has echoed it,
-  // so neither side can miss a short reset of the other. The write pointer is
-  // cleared only while the manager side is known to hold its read pointer, and
-  // the wrapper side comes up a cycle later. Clearing it on wrst_ni itself
-  // would let a live reader see the pointer jump and replay old words.
+  // The wrapper side raises down after its own reset and after a manager
+  // reset, and clears the write pointer only once the manager side echoes
+  // that it holds the reader. The pointer is cleared in the cycle that down
+  // falls. The link comes up once the echo and the manager's down flag have
+  // both been seen low.
   always_ff @(posedge wrck_i) begin
     if (!wrst_ni) begin
-      wrap_down_q  <= 1'b1;
-      wrap_hold_q  <= 1'b1;
-      wrap_clear_q <= 1'b0;
-      wrap_echo_q  <= 1'b0;
-    end else begin
-      if (wrap_clear_q && mgr_echo_at_wrap) begin
+      wrap_down_q <= 1'b1;
+      wrap_hold_q <= 1'b1;
+    end else if (wrap_down_q) begin
+      if (mgr_echo_at_wrap) begin
         wrap_down_q <= 1'b0;
       end
-      wrap_hold_q  <= wrap_down_q || mgr_down_at_wrap || !mgr_up_at_wrap;
-      wrap_clear_q <= (wrap_down_q && mgr_echo_at_wrap) || mgr_down_at_wrap || !mgr_up_at_wrap;
-      wrap_echo_q  <= mgr_down_at_wrap && wrap_clear_q && !req_q;
+    end else if (wrap_hold_q) begin
+      if (!mgr_echo_at_wrap && mgr_down_at_wrap) begin
+        wrap_down_q <= 1'b1;
+      end else if (!mgr_echo_at_wrap) begin
+        wrap_hold_q <= 1'b0;
+      end
+    end else if (mgr_down_at_wrap) begin
+      wrap_down_q <= 1'b1;
+      wrap_hold_q <= 1'b1;
     end
   end
+
+  assign wrap_clear = wrst_ni && wrap_down_q && mgr_echo_at_wrap;
 
   assign link_up_o  = !wrap_hold_q;
   assign mgr_up_o   = mgr_up_at_wrap;
@@ -197,19 +203,35 @@ module cist_wrapper_cdc
   // Reset handshake, manager side
   // ==========================================================================
 
+  // The reader is held from a manager reset, a wrapper reset seen on the pin
+  // or a down request, and the echo rises only while it is held. After a
+  // manager reset, down ends only with a request that was seen low and then
+  // high after the reset, and then withdrawn. A request still in flight from
+  // before the reset is echoed, so that the wrapper side can finish it, but
+  // does not end down, because its clear may have come before the reset.
+  // wrst_ni seen high marks the samples as real, since both synchronisers
+  // leave reset together.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      mgr_up_q   <= 1'b0;
-      mgr_down_q <= 1'b1;
-      mgr_hold_q <= 1'b1;
-      mgr_echo_q <= 1'b0;
+      mgr_up_q    <= 1'b0;
+      mgr_down_q  <= 1'b1;
+      mgr_hold_q  <= 1'b1;
+      mgr_echo_q  <= 1'b0;
+      mgr_armed_q <= 1'b0;
+      mgr_seen_q  <= 1'b0;
     end else begin
       mgr_up_q <= 1'b1;
-      if (wrap_echo_at_mgr && !req_at_mgr) begin
+      if (!wrap_down_at_mgr && wrst_at_mgr) begin
+        mgr_armed_q <= 1'b1;
+      end
+      if (mgr_armed_q && wrap_down_at_mgr && wrst_at_mgr) begin
+        mgr_seen_q <= 1'b1;
+      end
+      if (mgr_seen_q && !wrap_down_at_mgr) begin
         mgr_down_q <= 1'b0;
       end
       mgr_hold_q <= mgr_down_q || wrap_down_at_mgr || !wrst_at_mgr;
-      mgr_echo_q <= wrap_down_at_mgr && mgr_hold_q && mgr_idle;
+      mgr_echo_q <= wrap_down_at_mgr && wrst_at_mgr && mgr_hold_q && mgr_idle;
     end
   end
 
@@ -341,7 +363,7 @@ module cist_wrapper_cdc
   // Image FIFO
   // ==========================================================================
 
-  assign fifo_wrst_n     = !wrap_clear_q;
+  assign fifo_wrst_n     = !wrap_clear;
   assign fifo_rrst_n     = rst_ni && !mgr_hold_q;
   assign fifo_push       = push_i && wrst_ni;
 

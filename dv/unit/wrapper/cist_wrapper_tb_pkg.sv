@@ -59,8 +59,8 @@ package cist_wrapper_tb_pkg;
   // to come up after a reset
   localparam int CROSSING_TOKENS = 5;
   localparam int LOSS_WRCK = 4;
-  localparam int LINK_WRCK = 8;
-  localparam int LINK_CLK = 8;
+  localparam int LINK_WRCK = 16;
+  localparam int LINK_CLK = 12;
 
   // ==========================================================================
   // Register completer model
