@@ -28,6 +28,7 @@ help:
 	@echo "make formal    formal proofs and their assertions in simulation"
 	@echo "make mutants   the deliberate test bugs of the mutant table"
 	@echo "make mutant-eqv-m35  wrapper mutant m35 proved equal on free clocks"
+	@echo "make mutant-eqv-m36  wrapper mutant m36 proved equal on free clocks"
 	@echo "make synth     full-size synthesis and timing"
 	@echo "make model     Murphi models of the claim protocol and buffer handoff"
 	@echo "make ci        lint, test, elab, mutants, coverage and formal, with a summary"
@@ -121,13 +122,16 @@ MUTANT_TESTS := unit-seq-fm unit-cluster unit-core-slice unit-regfile unit-wrapp
 mutants:
 	@MUTANT_TESTS='$(MUTANT_TESTS)' scripts/mutants/run.sh
 
-# Wrapper rows against the RTL on free clocks. m35 must be proved equal and
-# its cover points reached. m34 and m36 pass only when the miter shows them
-# different at the wrapper ports.
+# Wrapper rows against the RTL on free clocks. m35 and m36 must be proved
+# equal, m35 with its cover points reached. m34 passes only when the miter
+# shows it different at the wrapper ports.
 mutant-eqv-m35:
 	@$(CHECK) $@ bash -c 'scripts/mutants/eqv.sh m35 induction && scripts/mutants/eqv.sh m35 cover'
 
-mutant-eqv-m34 mutant-eqv-m36:
+mutant-eqv-m36:
+	@$(CHECK) $@ scripts/mutants/eqv.sh m36 down
+
+mutant-eqv-m34:
 	@$(CHECK) $@ bash -c 'scripts/mutants/eqv.sh $(@:mutant-eqv-%=%) pdr; test $$? -eq 2 \
 	  && grep -q "failed assertion" build/mutants/$(@:mutant-eqv-%=%)-eqv/pdr/logfile.txt'
 

@@ -7,12 +7,15 @@
 [tasks]
 induction invariant
 cover invariant
+down downinv
 pdr
 bmc
 
 [options]
 induction: mode prove
 induction: depth 4
+down: mode prove
+down: depth 4
 cover: mode cover
 cover: depth 48
 pdr: mode prove
@@ -22,6 +25,7 @@ multiclock on
 
 [engines]
 induction: smtbmc yices
+down: smtbmc yices
 cover: smtbmc yices
 pdr: abc scorr; pdr
 bmc: smtbmc yices
@@ -29,7 +33,9 @@ bmc: smtbmc yices
 [script]
 read_slang cist_pkg.sv cist_apb_if.sv cist_wimg_if.sv cist_sync.sv cist_async_fifo.sv cist_wrapper_tap.sv cist_wrapper_cdc.sv cist_wrapper.sv cist_wrapper_eqv.sv cist_sync_mutant.sv cist_async_fifo_mutant.sv cist_wrapper_tap_mutant.sv cist_wrapper_cdc_mutant.sv cist_wrapper_mutant.sv cist_wrapper_eqv_mutant.sv --top cist_wrapper_eqv --top cist_wrapper_eqv_mutant
 invariant: read_verilog -sv -formal -D DRAINED_INVARIANT cist_wrapper_miter.sv
-~invariant: read_verilog -sv -formal cist_wrapper_miter.sv
+downinv: read_verilog -sv -formal -D DOWN_INVARIANT cist_wrapper_miter.sv
+pdr: read_verilog -sv -formal cist_wrapper_miter.sv
+bmc: read_verilog -sv -formal cist_wrapper_miter.sv
 prep -top cist_wrapper_miter
 memory_map
 setundef -zero -init

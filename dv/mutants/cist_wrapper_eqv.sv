@@ -34,6 +34,9 @@ module cist_wrapper_eqv
     // Flops for induction proofs
     output logic [          1023:0] state_o,
     output logic [             1:0] drained_sync_o,
+    output logic [             1:0] down_sync_o,
+    output logic [             1:0] wrst_sync_o,
+    output logic                    seen_o,
     output logic [             3:0] wir_o,
     output logic [            65:0] shift_o
 );
@@ -60,7 +63,8 @@ module cist_wrapper_eqv
   assign img_data    = img.data;
   assign img.ready   = img_ready;
 
-  // Every flop but the drained flag synchroniser, which is given alone
+  // Every flop but the drained flag and wrapper-down synchronisers, which
+  // are given alone
   assign state_o = 1024'({
       u_wrapper.u_tap.wir_q,
       u_wrapper.u_tap.shift_q,
@@ -72,8 +76,6 @@ module cist_wrapper_eqv
       u_wrapper.u_tap.last_addr_q,
       u_wrapper.u_cdc.wrap_down_q,
       u_wrapper.u_cdc.wrap_hold_q,
-      u_wrapper.u_cdc.wrap_clear_q,
-      u_wrapper.u_cdc.wrap_echo_q,
       u_wrapper.u_cdc.pending_q,
       u_wrapper.u_cdc.req_q,
       u_wrapper.u_cdc.done_q,
@@ -86,6 +88,8 @@ module cist_wrapper_eqv
       u_wrapper.u_cdc.mgr_down_q,
       u_wrapper.u_cdc.mgr_hold_q,
       u_wrapper.u_cdc.mgr_echo_q,
+      u_wrapper.u_cdc.mgr_armed_q,
+      u_wrapper.u_cdc.mgr_seen_q,
       u_wrapper.u_cdc.state_q,
       u_wrapper.u_cdc.apb_write_q,
       u_wrapper.u_cdc.apb_addr_q,
@@ -103,8 +107,6 @@ module cist_wrapper_eqv
       u_wrapper.u_cdc.u_mgr_down_sync.sync_q,
       u_wrapper.u_cdc.u_mgr_state_sync.meta_q,
       u_wrapper.u_cdc.u_mgr_state_sync.sync_q,
-      u_wrapper.u_cdc.u_wrap_down_sync.meta_q,
-      u_wrapper.u_cdc.u_wrap_down_sync.sync_q,
       u_wrapper.u_cdc.u_wrap_state_sync.meta_q,
       u_wrapper.u_cdc.u_wrap_state_sync.sync_q,
       u_wrapper.u_cdc.u_fifo.slots_q[0],
@@ -122,6 +124,9 @@ module cist_wrapper_eqv
   });
 
   assign drained_sync_o = {u_wrapper.u_cdc.u_drained_sync.meta_q, u_wrapper.u_cdc.u_drained_sync.sync_q};
+  assign down_sync_o    = {u_wrapper.u_cdc.u_wrap_down_sync.meta_q, u_wrapper.u_cdc.u_wrap_down_sync.sync_q};
+  assign wrst_sync_o    = {u_wrapper.u_cdc.u_wrap_state_sync.meta_q[1], u_wrapper.u_cdc.u_wrap_state_sync.sync_q[1]};
+  assign seen_o         = u_wrapper.u_cdc.mgr_seen_q;
   assign wir_o          = u_wrapper.u_tap.wir_q;
   assign shift_o        = u_wrapper.u_tap.shift_q;
 

@@ -41,6 +41,9 @@ module cist_wrapper_miter (
 
   wire [1023:0] state_gold,        state_mutant;
   wire [   1:0] drained_sync_gold, drained_sync_mutant;
+  wire [   1:0] down_sync_gold,    down_sync_mutant;
+  wire [   1:0] wrst_sync_gold,    wrst_sync_mutant;
+  wire          seen_gold,         seen_mutant;
   wire [   3:0] wir_gold,          wir_mutant;
   wire [  65:0] shift_gold,        shift_mutant;
 
@@ -72,6 +75,9 @@ module cist_wrapper_miter (
       .img_ready     (img_ready),
       .state_o       (state_gold),
       .drained_sync_o(drained_sync_gold),
+      .down_sync_o   (down_sync_gold),
+      .wrst_sync_o   (wrst_sync_gold),
+      .seen_o        (seen_gold),
       .wir_o         (wir_gold),
       .shift_o       (shift_gold)
   );
@@ -104,6 +110,9 @@ module cist_wrapper_miter (
       .img_ready     (img_ready),
       .state_o       (state_mutant),
       .drained_sync_o(drained_sync_mutant),
+      .down_sync_o   (down_sync_mutant),
+      .wrst_sync_o   (wrst_sync_mutant),
+      .seen_o        (seen_mutant),
       .wir_o         (wir_mutant),
       .shift_o       (shift_mutant)
   );
@@ -236,6 +245,7 @@ module cist_wrapper_miter (
 
   always @* begin
     assert (state_gold == state_mutant);
+    assert (down_sync_gold == down_sync_mutant);
     if (meta_differs) begin
       assert (sync_differs && wir_gold == 4'hF && shift_gold == 66'd0);
     end
@@ -243,6 +253,31 @@ module cist_wrapper_miter (
       assert ((wir_gold == 4'hF || wir_gold == 4'h0)
               && (shift_gold == 66'h0 || shift_gold == 66'h1
                   || shift_gold == 66'h8 || shift_gold == 66'hF));
+    end
+  end
+`endif
+
+`ifdef DOWN_INVARIANT
+  // ==========================================================================
+  // Induction invariant of the wrapper-down flag reset value
+  // ==========================================================================
+
+  // The copies differ only in the wrapper-down synchroniser, in a manager
+  // reset and one clk_i edge after it. The wrst_ni synchroniser leaves reset
+  // with it and still reads low then, which holds the reader and keeps the
+  // flag from being used, and no request has been seen since the reset.
+  wire down_meta_differs = down_sync_gold[1] != down_sync_mutant[1];
+  wire down_sync_differs = down_sync_gold[0] != down_sync_mutant[0];
+
+  always @* begin
+    assert (state_gold == state_mutant);
+    assert (drained_sync_gold == drained_sync_mutant);
+    assert (wrst_sync_gold == wrst_sync_mutant);
+    if (down_meta_differs) begin
+      assert (down_sync_differs && wrst_sync_gold == 2'b00 && !seen_gold);
+    end
+    if (down_sync_differs) begin
+      assert (!wrst_sync_gold[0] && !seen_gold);
     end
   end
 `endif
