@@ -139,3 +139,8 @@ proofs and the tests found later, are listed below.
      - low
      - The bound for an abort in END is max(RST_PULSE, 2) + 1 cycles, well inside 48.
      - formal ``core-iso-pulse1``
+   * - S10
+     - A manager reset comes just after a clear of the wrapper crossing and is released by the confirmation of that clear. The wrapper side misses the short reset, pushes, and then clears its write pointer for the reset while the reader runs. The reader sees the pointer step back and hands the library fetch a slot that was never written. Found by a formal check of token order on free clocks.
+     - high
+     - Not fixed. After a manager reset the reader is now released only by a clear request seen low and then high since the reset, and the crossing comes up only with the confirmation and the manager's down flag both seen low, which removes this case. The check still finds a deeper one, in which a wrapper reset takes a stale confirmation and clears the write pointer as the reader is released.
+     - formal ``wrapper-cdc-order`` (fails, known issue), ``formal-sva-wrapper`` (token order and clear assertions on ``unit-wrapper``)

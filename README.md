@@ -132,7 +132,7 @@ checkers on. Full-size runs use the simulator.
 | Fault campaign at 16 clusters: 16 permanent faults (4 of each kind) under 70% load | all 16 quarantined in their first epoch, none in the fault-free run | `make campaign` |
 | Formal proofs (ownership, abort bound, slot accounting, FIFOs, exactly-once recording) | 25 of 25 | `make formal` |
 | Line and branch coverage of `rtl/` in Verilator, unit and one-cluster top-level tests | 99.8% of lines, 99.2% of branches, 73 of 75 cover points | `make coverage` |
-| Mutants (36 deliberate test bugs, 6 of them in the wrapper) | 33 killed, 1 proved equivalent, 2 waived with reasons | `make mutants` |
+| Mutants (36 deliberate test bugs, 6 of them in the wrapper) | 33 killed, 3 proved equivalent | `make mutants` |
 | Murphi models of the claim protocol and the buffer handoff | pass, with every switched-off rule failing as expected | `make model` |
 
 The fault campaign injects a permanent fault of each kind into four cores
@@ -163,6 +163,6 @@ test or run that covers each finding.
 | Loose cycle limits | the image builder sets 8 x retire count + 4000 cycles, 2.3 to 4.6 times the measured runs, which delays hang detection |
 | Retry queue full | covered only by the reference model's self-test, because at the top level each window adds at most one retry |
 | Two cover points not hit | a grant in the same cycle as a rotate command (`c_rotate_bind`) and a full retry queue (`c_retry_full`) have no test yet, so the `coverage` check fails and is listed in `dv/known_issues.lst` |
-| Two waived mutants | m35 and m36 change synchronizer reset values in the wrapper and were not proved equivalent |
+| Wrapper crossing after resets | the formal check of image token order finds a case in which a wrapper reset takes a stale confirmation of an ended clear and clears the write pointer while the reader runs, so a token can leave out of push order or a never-written slot can be handed over. The image CRC then marks the image bad. `formal-wrapper-cdc-order` fails |
 | Testbench shortcuts | the core model finds its snippet by reading header word 0, and the job-loss test writes into the dispatcher model to replay one trace |
 | Full-size top-level suite | `make test-full` takes about 45 minutes with the checkers on and is not in CI |
