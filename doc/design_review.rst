@@ -144,3 +144,8 @@ proofs and the tests found later, are listed below.
      - low
      - A PASS or TRANSIENT verdict clears the core's need bit in any buffer with the same snippet and tag. The cluster holds each core's last such verdict until the next epoch open, and clears the bit in a need mask that arrives later.
      - ``unit-cluster`` (a pass during the next window of its snippet, a pass before the need flit, a failure that keeps the bit, an epoch open), assertion ``a_want_passed``, ``c_pass_drops_need``, ``c_need_masked``, ``make coverage-target``
+   * - S11
+     - A manager reset comes just after a clear of the wrapper crossing and is released by the confirmation of that clear. The wrapper side misses the short reset, pushes, and then clears its write pointer for the reset while the reader runs. The reader sees the pointer step back and hands the library fetch a slot that was never written. Found by a formal check of token order on free clocks.
+     - high
+     - Not fixed. After a manager reset the reader is now released only by a clear request seen low and then high since the reset, and the crossing comes up only with the confirmation and the manager's down flag both seen low, which removes this case. The check still finds a deeper one, in which a wrapper reset takes a stale confirmation and clears the write pointer as the reader is released.
+     - formal ``wrapper-cdc-order`` (fails, known issue), ``formal-sva-wrapper`` (token order and clear assertions on ``unit-wrapper``)
