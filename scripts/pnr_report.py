@@ -72,6 +72,29 @@ def missing_vias(path):
                if re.search(r"\bPDN-0(110|195)\b", line))
 
 
+# Extraction in the final report warns once for each net whose metal touches
+# another net (RCX-0572) and then stops with a count of the faults (RCX-0577).
+# The router can leave such a short behind, so the log is read even when the
+# route report is empty. A log without a finished extraction (RCX-0443) fails
+# the unit, because then nothing was checked.
+def extraction_faults(path):
+    touching = 0
+    stopped = 0
+    finished = False
+    for line in read_lines(path):
+        if re.search(r"\bRCX-0572\b", line):
+            touching += 1
+        elif re.search(r"\bRCX-0577\b", line):
+            count = re.search(r"\]\s+(\d+)\b", line)
+            stopped = max(stopped, int(count.group(1)) if count else 1)
+        elif re.search(r"\bRCX-0443\b", line):
+            finished = True
+    faults = max(touching, stopped)
+    if faults == 0 and not finished:
+        raise ReportError(f"{path}: no finished extraction")
+    return faults
+
+
 # Ports of the routed netlist, one name per bit, and the clock ports
 def netlist_ports(path):
     ports = set()
@@ -116,7 +139,15 @@ def unit_row(build, unit):
     results = os.path.join(work, "results", PLATFORM, unit, VARIANT)
     logs = os.path.join(work, "logs", PLATFORM, unit, VARIANT)
 
-    row = read_figures(os.path.join(reports, "6_signoff.rpt"), SIGNOFF_KEYS)
+    # Extraction faults stop the final report before the sign-off figures.
+    faults = extraction_faults(os.path.join(logs, "6_report.log"))
+    try:
+        row = read_figures(os.path.join(reports, "6_signoff.rpt"), SIGNOFF_KEYS)
+    except ReportError as error:
+        if faults:
+            raise ReportError(f"{faults} extraction faults in 6_report.log, {error}")
+        raise
+    row["extraction"] = faults
     row["drc"] = count_violations(os.path.join(reports, "5_route_drc.rpt"))
     row["no_via"] = missing_vias(os.path.join(logs, "2_4_floorplan_pdn.log"))
     row["undelayed"] = len(ports_without_delays(os.path.join(results, "6_final.v"),
@@ -126,7 +157,8 @@ def unit_row(build, unit):
     slacks = [row[f"{check}_{kind}_{corner}"] for corner in CORNERS
               for check in ("setup", "hold") for kind in ("worst", "total")]
     row["pass"] = (min(slacks) >= 0 and row["drc"] == 0 and row["unrouted"] == 0
-                   and row["undelayed"] == 0 and row["no_via"] == 0)
+                   and row["undelayed"] == 0 and row["no_via"] == 0
+                   and row["extraction"] == 0)
     return row
 
 
@@ -139,7 +171,8 @@ COLUMNS = [("unit", 20, "{}"), ("cells", 7, "{:.0f}"), ("area um2", 9, "{:.0f}")
 for corner in CORNERS:
     COLUMNS += [(f"setup {corner}", 15, None), (f"hold {corner}", 13, None)]
 COLUMNS += [("drc", 4, "{:.0f}"), ("unrouted", 8, "{:.0f}"), ("no delay", 8, "{:.0f}"),
-            ("no via", 6, "{:.0f}"), ("time s", 9, None), ("result", 6, "{}")]
+            ("no via", 6, "{:.0f}"), ("rcx", 3, "{:.0f}"), ("time s", 9, None),
+            ("result", 6, "{}")]
 
 
 def slack_cell(row, check, corner):
@@ -151,7 +184,7 @@ def format_row(unit, row):
     for corner in CORNERS:
         values += [slack_cell(row, "setup", corner), slack_cell(row, "hold", corner)]
     values += [row["drc"], row["unrouted"], row["undelayed"], row["no_via"],
-               f"{row['synthesis']:.0f}+{row['layout']:.0f}",
+               row["extraction"], f"{row['synthesis']:.0f}+{row['layout']:.0f}",
                "pass" if row["pass"] else "MISS"]
     cells = []
     for (name, width, form), value in zip(COLUMNS, values):
@@ -170,6 +203,7 @@ def main():
                       for name, width, _ in COLUMNS)
     print("Slack is worst/total in ps. \"no delay\" counts data ports without both a minimum")
     print("and a maximum delay. \"no via\" counts power grid vias that were not placed.")
+    print("\"rcx\" counts nets that extraction found touching another net.")
     print("Time is synthesis+layout.")
     print(header)
     print("-" * len(header))
