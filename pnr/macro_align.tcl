@@ -26,6 +26,17 @@ proc shift_box {corners dx} {
   list [expr {$x0 + $dx}] $y0 [expr {$x1 + $dx}] $y1
 }
 
+proc box_encloses {outer inner} {
+  lassign $outer ox0 oy0 ox1 oy1
+  lassign $inner ix0 iy0 ix1 iy1
+  expr {$ox0 <= $ix0 && $oy0 <= $iy0 && $ox1 >= $ix1 && $oy1 >= $iy1}
+}
+
+proc box_area {corners} {
+  lassign $corners x0 y0 x1 y1
+  expr {wide($x1 - $x0) * ($y1 - $y0)}
+}
+
 proc boxes_overlap {a b} {
   lassign $a ax0 ay0 ax1 ay1
   lassign $b bx0 by0 bx1 by1
@@ -40,11 +51,30 @@ foreach inst $macros {
   dict set halos $inst [box_corners [$inst getBBox]]
 }
 
+# The placer can tie channel blockages to a macro as well as its halo. The
+# halo is the smallest blockage of the macro that encloses it, and the others
+# are left in place, because taking a channel strip for the halo lets the
+# check below pass a move into the neighbour's halo.
 foreach blockage [$block getBlockages] {
   set inst [$blockage getInstance]
-  if {$inst ne "NULL" && [dict exists $halos $inst]} {
-    dict set halos $inst [box_corners [$blockage getBBox]]
-    dict set halo_blockages $inst $blockage
+  if {$inst eq "NULL" || ![dict exists $halos $inst]} {
+    continue
+  }
+  set corners [box_corners [$blockage getBBox]]
+  if {![box_encloses $corners [box_corners [$inst getBBox]]]} {
+    continue
+  }
+  if {[dict exists $halo_blockages $inst]
+      && [box_area $corners] >= [box_area [dict get $halos $inst]]} {
+    continue
+  }
+  dict set halos $inst $corners
+  dict set halo_blockages $inst $blockage
+}
+
+foreach inst $macros {
+  if {![dict exists $halo_blockages $inst]} {
+    puts "macro align: [$inst getName] has no halo blockage"
   }
 }
 
