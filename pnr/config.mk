@@ -41,9 +41,15 @@ export MACRO_PLACE_HALO = 2 2
 # banks partly under a strap and the power grid dropped those vias
 MACRO_ALIGN_UNITS = cist_cluster_tester
 
+# Each bank carries all 521 signal pins on one side edge, and the placer puts
+# the side halo on that edge. With 2 um it set two banks with their pin edges
+# facing across a 4 um channel, where the pin escapes outnumbered the tracks
+# and the router left a short on M4. A 4 um side halo keeps facing pin edges
+# at least 8 um apart.
 ifneq ($(filter $(PNR_UNIT),$(MACRO_ALIGN_UNITS)),)
 export PRE_MACRO_PLACE_TCL  = $(PNR_ROOT)/pnr/macro_fence.tcl
 export POST_MACRO_PLACE_TCL = $(PNR_ROOT)/pnr/macro_align.tcl
+export MACRO_PLACE_HALO     = 4 2
 endif
 
 # ----------------------------------------------------------------------------
