@@ -149,7 +149,7 @@ the total negative slack was 0 ps at both corners for every unit.
 | Unit | Cells | Macros | Area (um2) | Utilisation | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Unrouted nets | Missing grid vias |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `cist_core_slice` | 12,545 | 1 | 2,006 | 50.1% | 911.3 | 8.8 | 1,516.3 | 27.3 | 0 | 0 | 0 |
-| `cist_cluster_tester` | 23,820 | 4 | 9,301 | 48.6% | 757.3 | 36.6 | 1,235.4 | 12.1 | 0 | 0 | 0 |
+| `cist_cluster_tester` | 17,325 | 4 | 8,311 | 47.4% | 872.5 | 37.2 | 1,303.5 | 15.6 | 0 | 0 | 0 |
 | `cist_regfile` | 17,575 | 1 | 3,814 | 47.1% | 1,299.2 | 56.0 | 1,522.2 | 20.7 | 0 | 0 | 0 |
 | `cist_sequencer` | 2,877 | 0 | 348 | 54.8% | 1,427.1 | 24.6 | 1,603.9 | 35.9 | 0 | 0 | 0 |
 | `cist_lib_fetch` | 3,956 | 2 | 997 | 47.7% | 1,443.6 | 31.7 | 1,604.9 | 16.3 | 0 | 0 | 0 |
@@ -167,6 +167,17 @@ bank then end clear of the straps. Where a pin end lies partly under a strap,
 the power grid finds no room for the via there and leaves that crossing
 unconnected. The sign-off table counts such vias from the power grid log and
 fails a unit that has any.
+
+Each bank has all 521 signal pins on one side edge, and the macro placer puts
+the side halo on that edge. The banks of `cist_cluster_tester` have a 4 um
+side halo, so two banks whose pin edges face each other are at least 8 um
+apart. With the 2 um halo of the other units, two facing banks were left 4 um
+apart, and the router ended with a short on M4 in that channel, which then
+stopped extraction in the final report. The sign-off table also reads the
+extraction log of the final report and fails a unit in which a net touches
+metal of another net, or in which extraction did not finish. The alignment
+hook takes as a bank's halo the smallest of its blockages that encloses it,
+because the placer can also tie channel blockages to a bank.
 
 ## Verification
 
