@@ -6,7 +6,7 @@ module cist_core_steer_rd
   import cist_pkg::*;
 #(
     localparam int ID_W     = CORE_ID_AXI_W,
-    localparam int QUEUE    = 3,
+    localparam int QUEUE    = 4,
     localparam int QPTR_W   = $clog2(QUEUE),
     localparam int QCOUNT_W = $clog2(QUEUE + 1)
 ) (
@@ -106,6 +106,7 @@ module cist_core_steer_rd
   logic                 inflight_q;
   logic                 inflight_ram_q;
   logic                 inflight_last_q;
+  logic [         63:0] inflight_data_q;
   logic [ QCOUNT_W-1:0] count_q;
   logic                 room;
 
@@ -174,14 +175,15 @@ module cist_core_steer_rd
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      inflight_data_q <= beat_image ? image_word : 64'h0;
+    end
+  end
+
   // ==========================================================================
   // Response queue
   // ==========================================================================
-
-  // Three entries hold the beat in flight and keep one beat a cycle on R.
-  function automatic logic [QPTR_W-1:0] next_slot(input logic [QPTR_W-1:0] slot);
-    return (slot == QPTR_W'(QUEUE - 1)) ? '0 : slot + 1'b1;
-  endfunction
 
   logic [      63:0] queue_data_q [QUEUE];
   logic [ QUEUE-1:0] queue_last_q;
@@ -189,13 +191,11 @@ module cist_core_steer_rd
   logic [QPTR_W-1:0] rd_ptr_q;
   logic              push;
   logic              pop;
-  logic              issue_direct;
-  logic [QPTR_W-1:0] issue_slot;
+  logic [      63:0] push_data;
 
-  assign push         = inflight_q;
-  assign pop          = r_valid_o && r_ready_i;
-  assign issue_direct = issue && !beat_scratch;
-  assign issue_slot   = inflight_q ? next_slot(wr_ptr_q) : wr_ptr_q;
+  assign push      = inflight_q;
+  assign pop       = r_valid_o && r_ready_i;
+  assign push_data = inflight_ram_q ? ram_rdata_i : inflight_data_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
@@ -204,10 +204,10 @@ module cist_core_steer_rd
       count_q  <= '0;
     end else begin
       if (push) begin
-        wr_ptr_q <= next_slot(wr_ptr_q);
+        wr_ptr_q <= wr_ptr_q + 1'b1;
       end
       if (pop) begin
-        rd_ptr_q <= next_slot(rd_ptr_q);
+        rd_ptr_q <= rd_ptr_q + 1'b1;
       end
       if (push && !pop) begin
         count_q <= count_q + 1'b1;
@@ -217,15 +217,9 @@ module cist_core_steer_rd
     end
   end
 
-  // Image words and zeros go into their slot in the issue cycle, scratch
-  // words a cycle later from the RAM. The slot only counts from the push, so
-  // the response timing is the same for both.
   always_ff @(posedge clk_i) begin
-    if (issue_direct) begin
-      queue_data_q[issue_slot] <= beat_image ? image_word : 64'h0;
-    end
-    if (inflight_ram_q) begin
-      queue_data_q[wr_ptr_q] <= ram_rdata_i;
+    if (push) begin
+      queue_data_q[wr_ptr_q] <= push_data;
     end
   end
 
