@@ -147,5 +147,5 @@ proofs and the tests found later, are listed below.
    * - S11
      - A manager reset comes just after a clear of the wrapper crossing and is released by the confirmation of that clear. The wrapper side misses the short reset, pushes, and then clears its write pointer for the reset while the reader runs. The reader sees the pointer step back and hands the library fetch a slot that was never written. Found by a formal check of token order on free clocks.
      - high
-     - Not fixed. After a manager reset the reader is now released only by a clear request seen low and then high since the reset, and the crossing comes up only with the confirmation and the manager's down flag both seen low, which removes this case. The check still finds a deeper one, in which a wrapper reset takes a stale confirmation and clears the write pointer as the reader is released.
-     - formal ``wrapper-cdc-order`` (fails, known issue), ``formal-sva-wrapper`` (token order and clear assertions on ``unit-wrapper``)
+     - The handshake no longer moves a FIFO pointer. Only a wrapper reset returns the pointers to zero. The reader samples ``wrst_ni`` on the same edges as the write pointer, holds its pointer at zero and takes no word while that sample is low, and the reset must span four ``clk_i`` edges. A manager reset stops the reader and keeps the words in the FIFO. The proof of token order is not finished (known issue).
+     - formal ``wrapper-cdc-order`` (no failure in the first 57 steps, unbounded proof times out), ``formal-sva-wrapper`` (``a_token_pushed``, ``a_release_safe`` on ``unit-wrapper``), ``unit-wrapper``

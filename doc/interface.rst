@@ -915,23 +915,32 @@ takes these rules as its own:
 ``wrst_ni`` is held low whenever the wrapper is not in use, and ``wrck_i`` may
 then be stopped. While ``wrst_ni`` is low the wrapper ignores its serial inputs
 and ``wso_o`` is low. ``wrst_ni`` may rise only after at least four rising
-edges of ``wrck_i`` with ``wrst_ni`` low, because the wrapper flops are reset
-only by those edges and may hold any value before. The manager side
-synchronises the ``wrst_ni`` pin itself. While it reads low, no APB transfer
-is started and no word is taken from the FIFO.
+edges of ``wrck_i`` and four rising edges of ``clk_i`` with ``wrst_ni`` low.
+The wrapper flops are reset only by the ``wrck_i`` edges and may hold any
+value before, and the manager side must see the reset before it ends. The
+manager side synchronises the ``wrst_ni`` pin itself. While it reads low, no
+APB transfer is started and no word is taken from the FIFO.
 
-The two sides share one crossing state. A reset of either side takes the
-crossing down, and it comes up again only through a clear of the FIFO in which
-both sides take part, so a reset of a single cycle is never missed. The clear
-runs in the order below.
+The FIFO pointers return to zero only in a wrapper reset. The write pointer is
+reset by ``wrst_ni``. The read side samples ``wrst_ni`` on the same ``clk_i``
+edges as the write pointer, holds its read pointer at zero while the sample
+is low, and takes no word on a sample taken with ``wrst_ni`` low. The reader
+therefore never sees the write pointer step back, and both pointers are zero
+when the wrapper side leaves reset. A manager reset stops the reader and
+leaves the pointers and the words in the FIFO as they are.
 
-1. The wrapper side requests a clear after its own reset, or after it has
+The register port and LINK_UP follow a handshake in which both sides take
+part, so a reset of a single cycle on either side is never missed. It runs in
+the order below and moves no FIFO pointer.
+
+1. The wrapper side raises its down flag after its own reset, or after it has
    seen a manager reset, and refuses pushes from then on.
-2. The manager side holds its read pointer in reset and confirms the hold.
-3. The wrapper side clears its write pointer and withdraws the request.
-4. The manager side releases the read pointer once it sees the request
-   withdrawn. After a manager reset it does so only for a request that it
-   has seen low and then high since that reset.
+2. The manager side holds the reader and the register port and confirms the
+   hold.
+3. The wrapper side lowers its down flag.
+4. The manager side releases the reader and the register port once it sees
+   the down flag low. After a manager reset it does so only for a down flag
+   that it has seen low and then high since that reset.
 5. The wrapper side brings the crossing up once it sees the confirmation
    withdrawn and no manager reset pending.
 
@@ -955,7 +964,7 @@ side has not yet seen.
    APB transfer in progress  completed on the APB port, result dropped        abandoned, DONE and ERROR set
    result not yet taken      dropped                                          DONE with the real result, or DONE and ERROR
                                                                               when the reset is seen first
-   words in the FIFO         dropped                                          dropped
+   words in the FIFO         dropped                                          kept, delivered once the crossing is up
    token being presented     delivered, not withdrawn                         dropped with the library fetch state
    image in progress         ``cut`` delivered after the presented token      no ``cut``, the library fetch is reset as well
    wrapper registers         WIR, sticky bits and results reset               kept, MGR_RESET set
@@ -966,11 +975,10 @@ since the last ``cut`` or manager reset. A ``cut`` still waiting for the library
 fetch is dropped by a manager reset. An image that ended complete before a
 wrapper reset is therefore followed by a ``cut`` that the library fetch drops.
 
-The wrapper side sees a manager reset only through its synchronisers. A word
-accepted within 4 ``wrck_i`` cycles after the first ``clk_i`` edge of a manager
-reset is reported as ACCEPTED and is then lost, and MGR_RESET records the
-event. A wrapper image is therefore checked for MGR_RESET and restarted with a
-``sof`` when it is set.
+A manager reset loses at most the token being presented. The words behind it
+are delivered after the reset, and the library fetch drops them until the
+next ``sof``. MGR_RESET records the event, so a wrapper image is checked for
+MGR_RESET and restarted with a ``sof`` when it is set.
 
 12.7 Requests that meet
 -----------------------

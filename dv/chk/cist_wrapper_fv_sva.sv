@@ -17,10 +17,8 @@ module cist_wrapper_fv_sva (
     input logic        img_cut,
     input logic [63:0] img_data,
 
-    // FIFO resets and pointers
-    input logic        fifo_wrst_n,
+    // Read pointer reset and pointer
     input logic        fifo_rrst_n,
-    input logic        write_zero,
     input logic        read_zero
 );
 
@@ -35,23 +33,12 @@ module cist_wrapper_fv_sva (
   // ==========================================================================
 
   // Every accepted push is recorded. An entry may be lost once either side
-  // has been reset after it, or when it was accepted within four wrck_i edges
-  // of a clk_i edge in manager reset.
+  // has been reset after it.
   entry_t pushes[$];
-  int     wrck_since_mgr_reset = 4;
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      wrck_since_mgr_reset = 0;
-    end
-  end
 
   always @(posedge wrck_i) begin
     if (push_i && wrst_ni) begin
-      pushes.push_back('{sof: push_sof_i, data: push_data_i, lossy: wrck_since_mgr_reset < 4});
-    end
-    if (wrck_since_mgr_reset < 4) begin
-      wrck_since_mgr_reset++;
+      pushes.push_back('{sof: push_sof_i, data: push_data_i, lossy: 1'b0});
     end
   end
 
@@ -129,9 +116,13 @@ module cist_wrapper_fv_sva (
   assert property (@(posedge clk_i) !cut_missing_q)
   else $error("%m: tokens of an open image lost without a cut");
 
-  a_clear_safe :
-  assert property (@(posedge wrck_i) !fifo_wrst_n |-> !fifo_rrst_n || (write_zero && read_zero))
-  else $error("%m: write pointer cleared under a running reader");
+  // Checked on the pin, because the reader leaves its hold two clk_i edges
+  // after the release
+  always @(posedge wrst_ni) begin
+    a_release_safe :
+    assert (!fifo_rrst_n && read_zero)
+    else $error("%m: wrapper reset released with the reader not held at zero");
+  end
 
 endmodule
 
@@ -148,8 +139,6 @@ bind cist_wrapper_cdc cist_wrapper_fv_sva u_fv_sva (
     .img_sof    (img.sof),
     .img_cut    (img.cut),
     .img_data   (img.data),
-    .fifo_wrst_n(fifo_wrst_n),
     .fifo_rrst_n(fifo_rrst_n),
-    .write_zero (u_fifo.wr_bin_q == '0),
     .read_zero  (u_fifo.rd_bin_q == '0)
 );

@@ -109,6 +109,8 @@ module cist_wrapper_eqv
       u_wrapper.u_cdc.u_mgr_state_sync.sync_q,
       u_wrapper.u_cdc.u_wrap_state_sync.meta_q,
       u_wrapper.u_cdc.u_wrap_state_sync.sync_q,
+      u_wrapper.u_cdc.u_wrst_read_sync.meta_q,
+      u_wrapper.u_cdc.u_wrst_read_sync.sync_q,
       u_wrapper.u_cdc.u_fifo.slots_q[0],
       u_wrapper.u_cdc.u_fifo.slots_q[1],
       u_wrapper.u_cdc.u_fifo.slots_q[2],

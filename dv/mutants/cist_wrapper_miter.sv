@@ -144,6 +144,7 @@ module cist_wrapper_miter (
   // reset since power-up. The initial values mark the first step for the
   // solver.
   reg [2:0] wrst_low_edges = 3'd0;
+  reg [2:0] wrst_low_clks  = 3'd0;
   reg       rst_low_edge   = 1'b0;
   reg       rst_seen       = 1'b0;
   reg       started        = 1'b0;
@@ -153,6 +154,14 @@ module cist_wrapper_miter (
       wrst_low_edges <= 3'd0;
     end else if (wrst_low_edges != 3'd4) begin
       wrst_low_edges <= wrst_low_edges + 3'd1;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (wrst_ni) begin
+      wrst_low_clks <= 3'd0;
+    end else if (wrst_low_clks != 3'd4) begin
+      wrst_low_clks <= wrst_low_clks + 3'd1;
     end
   end
 
@@ -175,13 +184,14 @@ module cist_wrapper_miter (
   // own reset, so that both copies leave reset in the same state. From then
   // on a reset may be asserted at any step. It is released only on a rising
   // edge of its own clock, the wrapper reset after four rising edges of
-  // wrck_i with it low and the manager reset after one of clk_i.
+  // wrck_i and four of clk_i with it low, and the manager reset after one
+  // of clk_i.
   always @* begin
     if (!started && !both_reset) begin
       assume (!rst_ni && !wrst_ni);
     end
     if (wrst_ni && !wrst_prev) begin
-      assume (wrck_rise && wrst_low_edges == 3'd4);
+      assume (wrck_rise && wrst_low_edges == 3'd4 && wrst_low_clks == 3'd4);
     end
     if (rst_ni && !rst_prev) begin
       assume (clk_rise && rst_low_edge);

@@ -4,11 +4,13 @@
 
 [tasks]
 prove
+pointer
 cover
 bmc
 
 [options]
 prove: mode prove
+pointer: mode prove
 cover: mode cover
 cover: depth 60
 bmc: mode bmc
@@ -17,12 +19,14 @@ multiclock on
 
 [engines]
 prove: abc pdr
+pointer: abc pdr
 cover: smtbmc yices
-bmc: smtbmc yices
+bmc: abc bmc3
 
 [script]
 read_slang cist_pkg.sv cist_apb_if.sv cist_wimg_if.sv cist_sync.sv cist_async_fifo.sv cist_wrapper_cdc.sv cist_wrapper_cdc_ports.sv --top cist_wrapper_cdc_ports
-read_verilog -sv -formal cist_wrapper_cdc_fv.sv
+~pointer: read_verilog -sv -formal cist_wrapper_cdc_fv.sv
+pointer: read_verilog -sv -formal -DPOINTER_ONLY cist_wrapper_cdc_fv.sv
 prep -top cist_wrapper_cdc_fv
 memory_map
 setundef -zero -init

@@ -40,7 +40,6 @@ module cist_wrapper_cdc_fv (
   wire        img_sof;
   wire        img_cut;
   wire [63:0] img_data;
-  wire        write_clear;
   wire        read_hold;
   wire [ 1:0] write_count;
   wire [ 1:0] read_count;
@@ -69,7 +68,6 @@ module cist_wrapper_cdc_fv (
       .img_cut    (img_cut),
       .img_data   (img_data),
       .img_ready  (img_ready),
-      .write_clear(write_clear),
       .read_hold  (read_hold),
       .write_count(write_count),
       .read_count (read_count)
@@ -100,6 +98,7 @@ module cist_wrapper_cdc_fv (
 
   // The initial values mark the first step for the solver
   reg [2:0] wrst_low_edges = 3'd0;
+  reg [2:0] wrst_low_clks  = 3'd0;
   reg       rst_low_edge   = 1'b0;
   reg       rst_seen       = 1'b0;
   reg       started        = 1'b0;
@@ -109,6 +108,14 @@ module cist_wrapper_cdc_fv (
       wrst_low_edges <= 3'd0;
     end else if (wrst_low_edges != 3'd4) begin
       wrst_low_edges <= wrst_low_edges + 3'd1;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (wrst_ni) begin
+      wrst_low_clks <= 3'd0;
+    end else if (wrst_low_clks != 3'd4) begin
+      wrst_low_clks <= wrst_low_clks + 3'd1;
     end
   end
 
@@ -132,7 +139,7 @@ module cist_wrapper_cdc_fv (
       assume (!rst_ni && !wrst_ni);
     end
     if (wrst_ni && !wrst_prev) begin
-      assume (wrck_rise && wrst_low_edges == 3'd4);
+      assume (wrck_rise && wrst_low_edges == 3'd4 && wrst_low_clks == 3'd4);
     end
     if (rst_ni && !rst_prev) begin
       assume (clk_rise && rst_low_edge);
@@ -147,8 +154,6 @@ module cist_wrapper_cdc_fv (
   // only to a crossing that is up and not full. No token is all zeros, the
   // power-up value of the FIFO slots.
   wire [TOKEN_W-1:0] push_token = {push_sof_i, push_word_i};
-  reg  [TOKEN_W-1:0] token_prev;
-  reg                pushed_prev;
   wire               pushed     = push_i && wrst_ni;
 
   always @* begin
@@ -205,34 +210,16 @@ module cist_wrapper_cdc_fv (
   // Losses allowed by a reset
   // ==========================================================================
 
-  // A may be lost to any reset after its push, and to a manager reset whose
-  // last clk_i edge came in the same step or within four wrck_i edges before.
-  reg [2:0] wrck_since_mgr_reset = 3'd7;
-  reg       a_lossy              = 1'b0;
-
-  always @($global_clock) begin
-    if (clk_rise && !rst_prev) begin
-      wrck_since_mgr_reset <= 3'd0;
-    end else if (wrck_rise && wrck_since_mgr_reset != 3'd7) begin
-      wrck_since_mgr_reset <= wrck_since_mgr_reset + 3'd1;
-    end
-  end
+  // A may be lost only to a reset of either side after its push
+  reg a_lossy = 1'b0;
 
   always @($global_clock) begin
     if (a_pushed && (!rst_ni || !wrst_ni)) begin
       a_lossy <= 1'b1;
     end
-    if (wrck_rise && pushed_prev && token_prev == mark_a
-        && ((clk_rise && !rst_prev) || wrck_since_mgr_reset <= 3'd3)) begin
-      a_lossy <= 1'b1;
-    end
   end
 
 
-  always @($global_clock) begin
-    pushed_prev <= pushed;
-    token_prev  <= push_token;
-  end
 
   // ==========================================================================
   // Tokens handed over
@@ -304,33 +291,31 @@ module cist_wrapper_cdc_fv (
   // Pointer rules
   // ==========================================================================
 
-  // A clear of the write pointer must find the reader held, or both pointers
-  // at zero with nothing pushed since the last clear
-  reg       clear_prev         = 1'b0;
-  reg       hold_prev          = 1'b1;
-  reg [1:0] pushes_since_clear = 2'd0;
-
-  always @($global_clock) begin
-    clear_prev <= write_clear;
-    hold_prev  <= read_hold;
-    if (wrck_rise && clear_prev) begin
-      pushes_since_clear <= 2'd0;
-    end else if (wrck_rise && pushed_prev && pushes_since_clear != 2'd3) begin
-      pushes_since_clear <= pushes_since_clear + 2'd1;
-    end
-  end
-
-  wire clear_safe = hold_prev || (read_count == 2'd0 && pushes_since_clear == 2'd0);
+  // The write side leaves reset only with the reader held at zero
+  wire release_safe = read_hold && read_count == 2'd0;
 
   // ==========================================================================
   // Properties
   // ==========================================================================
 
+  // Tokens pushed after A and not yet taken are all in the crossing while no
+  // reset has come since A. This count is asserted with the properties, as
+  // a strengthening that the prover would otherwise have to find by itself.
+  wire [1:0]       fifo_count  = write_count - read_count;
+  wire [GAP_W-1:0] after_a_out = taken_after + fifo_count + (img_valid && !img_cut);
+  wire             count_bad   = a_taken && !a_lossy && !b_taken && since_a != GAP_MAX
+                                 && taken_after != GAP_MAX && since_a != after_a_out;
+
+  // One assertion, so that the prover works on a single output
+  wire release_bad = started && wrst_ni && !wrst_prev && !release_safe;
+
+  // The pointer task checks the pointer rule alone
   always @* begin
-    assert (!(bad_phantom || bad_order || bad_gap));
-    if (started && wrck_rise && clear_prev) begin
-      assert (clear_safe);
-    end
+`ifdef POINTER_ONLY
+    assert (!release_bad);
+`else
+    assert (!(bad_phantom || bad_order || bad_gap || release_bad || count_bad));
+`endif
   end
 
   // ==========================================================================

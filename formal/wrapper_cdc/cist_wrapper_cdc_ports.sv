@@ -30,14 +30,12 @@ module cist_wrapper_cdc_ports
     output logic [63:0] img_data,
     input  logic        img_ready,
 
-    // FIFO resets and pointers, for the pointer rules
-    output logic        write_clear,
+    // Read pointer reset and pointers, for the pointer rule
     output logic        read_hold,
     output logic [ 1:0] write_count,
     output logic [ 1:0] read_count
 );
 
-  assign write_clear = !u_cdc.fifo_wrst_n;
   assign read_hold   = !u_cdc.fifo_rrst_n;
   assign write_count = u_cdc.u_fifo.wr_bin_q;
   assign read_count  = u_cdc.u_fifo.rd_bin_q;

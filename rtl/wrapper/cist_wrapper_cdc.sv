@@ -54,7 +54,6 @@ module cist_wrapper_cdc
   // Wrapper side
   logic                    wrap_down_q;
   logic                    wrap_hold_q;
-  logic                    wrap_clear;
   logic                    mgr_down_at_wrap;
   logic                    mgr_echo_at_wrap;
   logic                    mgr_up_at_wrap;
@@ -79,6 +78,7 @@ module cist_wrapper_cdc
   logic                    mgr_seen_q;
   logic                    wrap_down_at_mgr;
   logic                    wrst_at_mgr;
+  logic                    wrst_at_read;
   logic                    req_at_mgr;
   logic                    mgr_idle;
 
@@ -164,15 +164,28 @@ module cist_wrapper_cdc
       .q_o   ({wrst_at_mgr, req_at_mgr})
   );
 
+  // Read pointer reset. It has no reset of its own, because a manager reset
+  // must never move the read pointer while the write side runs. It samples
+  // the pin on the same clk edges as the write pointer synchroniser, so the
+  // reader never sees a rewound write pointer without the wrapper reset.
+  cist_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_wrst_read_sync (
+      .clk_i (clk_i),
+      .rst_ni(1'b1),
+      .d_i   (wrst_ni),
+      .q_o   (wrst_at_read)
+  );
+
   // ==========================================================================
-  // Reset handshake, wrapper side
+  // Link handshake, wrapper side
   // ==========================================================================
 
   // The wrapper side raises down after its own reset and after a manager
-  // reset, and clears the write pointer only once the manager side echoes
-  // that it holds the reader. The pointer is cleared in the cycle that down
-  // falls. The link comes up once the echo and the manager's down flag have
-  // both been seen low.
+  // reset, and lowers it once the manager side echoes that it holds the
+  // reader and register port. The link comes up once the echo and the
+  // manager's down flag have both been seen low.
   always_ff @(posedge wrck_i) begin
     if (!wrst_ni) begin
       wrap_down_q <= 1'b1;
@@ -193,14 +206,12 @@ module cist_wrapper_cdc
     end
   end
 
-  assign wrap_clear = wrst_ni && wrap_down_q && mgr_echo_at_wrap;
-
   assign link_up_o  = !wrap_hold_q;
   assign mgr_up_o   = mgr_up_at_wrap;
   assign mgr_down_o = mgr_down_at_wrap;
 
   // ==========================================================================
-  // Reset handshake, manager side
+  // Link handshake, manager side
   // ==========================================================================
 
   // The reader is held from a manager reset, a wrapper reset seen on the pin
@@ -363,8 +374,10 @@ module cist_wrapper_cdc
   // Image FIFO
   // ==========================================================================
 
-  assign fifo_wrst_n     = !wrap_clear;
-  assign fifo_rrst_n     = rst_ni && !mgr_hold_q;
+  // Both pointers return to zero only with a wrapper reset. A manager reset
+  // stops the reader and leaves the words in the FIFO.
+  assign fifo_wrst_n     = wrst_ni;
+  assign fifo_rrst_n     = wrst_at_read;
   assign fifo_push       = push_i && wrst_ni;
 
   cist_async_fifo #(
@@ -393,7 +406,9 @@ module cist_wrapper_cdc
   // A token already presented is never withdrawn, so a wrapper reset drops
   // only what is still in the FIFO. The cut follows the presented token.
   assign out_free = !out_valid_q || img.ready;
-  assign fifo_pop = out_free && !fifo_empty && !cut_pending_q && !mgr_hold_q;
+  // The pop also needs wrst_ni seen high in the same sample as the write
+  // pointer, because a rewound pointer arrives with the reset
+  assign fifo_pop = out_free && !fifo_empty && !cut_pending_q && !mgr_hold_q && wrst_at_read;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

@@ -103,24 +103,26 @@ module cist_wrapper_tb;
     return epoch_end.size();
   endfunction
 
-  // Epoch of an update, by the resets that had ended before it. For the
-  // pushes a manager reset lasts until LOSS_WRCK wrck cycles after its first
-  // clk edge, because the wrapper side sees it only then.
+  // Epoch of an update, by the resets that had ended before it
   function automatic int epoch_at(input realtime at);
     int epoch = 0;
-    realtime boundary;
-    realtime loss_end;
     foreach (reset_end[k]) begin
-      boundary = reset_end[k];
-      loss_end = reset_start[k] + (clk_ps / 2 + LOSS_WRCK * wrck_ps) / 1000.0;
-      if (epoch_end[k] == END_MGR && loss_end > boundary) begin
-        boundary = loss_end;
-      end
-      if (boundary < at) begin
+      if (reset_end[k] < at) begin
         epoch = k + 1;
       end
     end
     return epoch;
+  endfunction
+
+  // Words survive a manager reset, so only wrapper resets split the pushes
+  function automatic int wrap_group(input int epoch);
+    int group = 0;
+    for (int k = 0; k < epoch && k < epoch_end.size(); k++) begin
+      if (epoch_end[k] == END_WRAP) begin
+        group++;
+      end
+    end
+    return group;
   endfunction
 
   function automatic logic [31:0] shadow_read(input logic [15:0] addr);
@@ -150,8 +152,11 @@ module cist_wrapper_tb;
     reset_end.push_back($realtime);
   endtask
 
+  // The pulse also spans four clk cycles, the minimum on the clk side
   task automatic wrap_reset(input int cycles);
-    port.reset_wrapper(cycles);
+    int clk_cycles;
+    clk_cycles = (4 * clk_ps + wrck_ps - 1) / wrck_ps + 1;
+    port.reset_wrapper(cycles > clk_cycles ? cycles : clk_cycles);
     wir_now = WIR_BYPASS;
     end_epoch(END_WRAP, $realtime);
   endtask
@@ -384,12 +389,12 @@ module cist_wrapper_tb;
     fail("image path never drained");
   endtask
 
-  // Delivered tokens against accepted pushes. Within an epoch the delivered
-  // words are a prefix of the accepted ones. A wrapper reset that ends an
+  // Delivered tokens against accepted pushes. Between wrapper resets the
+  // delivered words are a prefix of the accepted ones, less at most the one
+  // token presented at each manager reset. A wrapper reset that ends an
   // epoch after a delivered sof owes one cut before anything newer, unless a
-  // manager reset comes first. Nothing of an epoch arrives after the manager
-  // reset that ends it. A sof carries no data, so a sof that fits two epochs
-  // is tried in both.
+  // manager reset comes first. A sof carries no data, so a sof that fits two
+  // epochs is tried in both.
   int match_steps;
   int match_reach;
   bit match_failed[longint];
@@ -406,7 +411,7 @@ module cist_wrapper_tb;
     if (g > match_reach) begin
       match_reach = g;
     end
-    while (index < expected.size() && expected[index].epoch < e) begin
+    while (index < expected.size() && wrap_group(expected[index].epoch) < wrap_group(e)) begin
       index++;
     end
 
@@ -430,19 +435,25 @@ module cist_wrapper_tb;
 
     // End of the delivered stream
     if (g == u_img.got.size()) begin
+      int lost = 0;
       for (int k = e; k < last_epoch; k++) begin
         owed = (epoch_end[k] == END_WRAP) && (owed || open);
         open = 1'b0;
+        lost += (epoch_end[k] == END_MGR);
       end
-      while (index < expected.size() && expected[index].epoch < last_epoch) begin
+      while (index < expected.size() &&
+             wrap_group(expected[index].epoch) < wrap_group(last_epoch)) begin
         index++;
       end
-      return !owed && (index == expected.size());
+      return !owed && (expected.size() - index <= lost);
     end
 
     t = u_img.got[g];
     if (e < last_epoch && epoch_end[e] == END_MGR && t.at > reset_start[e]) begin
-      return match_from(g, index, e + 1, 1'b0, 1'b0);
+      if (match_from(g, index, e + 1, 1'b0, 1'b0)) begin
+        return 1'b1;
+      end
+      return index < expected.size() && match_from(g, index + 1, e + 1, 1'b0, 1'b0);
     end
 
     if (t.cut) begin
@@ -455,7 +466,7 @@ module cist_wrapper_tb;
       return 1'b0;
     end
 
-    if (!owed && index < expected.size() && expected[index].epoch == e &&
+    if (!owed && index < expected.size() && wrap_group(expected[index].epoch) == wrap_group(e) &&
         expected[index].sof == t.sof && (t.sof || expected[index].data == t.data)) begin
       if (match_from(g + 1, index + 1, e, open || t.sof, 1'b0)) begin
         return 1'b1;

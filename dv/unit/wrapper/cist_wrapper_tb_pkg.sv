@@ -54,11 +54,9 @@ package cist_wrapper_tb_pkg;
   localparam int ST_LINK_UP = 8;
   localparam int ST_MGR_RESET = 9;
 
-  // Crossing capacity, the wrck cycles after a manager reset starts within
-  // which an accepted word can still be lost, and the time the crossing takes
-  // to come up after a reset
+  // Crossing capacity and the time the crossing takes to come up after a
+  // reset
   localparam int CROSSING_TOKENS = 5;
-  localparam int LOSS_WRCK = 4;
   localparam int LINK_WRCK = 16;
   localparam int LINK_CLK = 12;
 
