@@ -48,6 +48,7 @@ $(eval $(call formal_proof,async-fifo-depth8,formal/async_fifo/cist_async_fifo.s
 $(eval $(call formal_proof,async-fifo-cover,formal/async_fifo/cist_async_fifo.sby,cover))
 $(eval $(call formal_proof,fault-mgr-prove,formal/fault_mgr/cist_fault_mgr.sby,prove))
 $(eval $(call formal_proof,wrapper-cdc-order,formal/wrapper_cdc/cist_wrapper_cdc.sby,prove))
+$(eval $(call formal_proof,wrapper-cdc-pointer,formal/wrapper_cdc/cist_wrapper_cdc.sby,pointer))
 $(eval $(call formal_proof,wrapper-cdc-cover,formal/wrapper_cdc/cist_wrapper_cdc.sby,cover))
 
 # The pass map clears take LIB_ENTRIES cycles, too deep for a cover search.
