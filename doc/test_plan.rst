@@ -358,7 +358,7 @@ check. The kinds of exclusion are listed below.
 7 Results
 =========
 
-The last ``make coverage`` run gave the figures below. Every file not listed
+The ``make coverage`` run of the release gave the figures below. Every file not listed
 is at 100% of its lines and branches.
 
 .. table:: Coverage figures
@@ -369,7 +369,7 @@ is at 100% of its lines and branches.
    ``rtl/global/cist_sequencer.sv``    307 of 311 (98.7%)     109 of 114 (95.6%)
    ``rtl/core/cist_core_steer_wr.sv``  76 of 76 (100%)        41 of 42 (97.6%)
    ``rtl/core/cist_misr.sv``           62 of 62 (100%)        13 of 14 (92.9%)
-   total of ``rtl/``                   1974 of 1978 (99.8%)   894 of 901 (99.2%)
+   total of ``rtl/``                   2004 of 2008 (99.8%)   906 of 913 (99.2%)
    ==================================  =====================  =====================
 
 The open holes are listed below with the test that would close each.
@@ -394,7 +394,6 @@ The open holes are listed below with the test that would close each.
    software and verdict quarantine in one cycle  a QUAR_SET timed to the cycle of a PERMANENT verdict
    ============================================  ==============================================================
 
-Every run passed, and 74 of the 75 cover points were hit. ``c_rotate_bind``
-was hit once, by ``t_rotate_bind``. ``c_retry_full`` was not hit in that run.
-It is hit by the ``retry_full`` phase of ``unit-seq-fm``, and by no other
-phase, as shown by the coverage build of that unit test alone on seeds 1 to 3.
+Every run passed, and all 77 cover points were hit. ``c_rotate_bind`` is
+hit by ``t_rotate_bind`` alone and ``c_retry_full`` by the ``retry_full``
+phase of ``unit-seq-fm`` alone.
