@@ -118,8 +118,8 @@ beside it, on the fixed seeds of the tests. Full-size runs use 16 clusters
 |---|---|---|---|
 | Job request to claim request low, worst abort | 48 cycles | 33 cycles (core 3, abort in INIT) at 16 clusters | `make abort-full` |
 | Jobs lost to testing at 70% load | under 1% | 0.00% (7,793 jobs completed with and without testing in 1 M cycles, worst abort 17 cycles) | `make jobloss` |
-| Core-snippet pairs passed within 3 M cycles | 99% | PENDING_COV | `make coverage-target` |
-| Stochastic model prediction of the 99% point | | PENDING_MODEL | `make coverage-target` |
+| Core-snippet pairs passed within 3 M cycles | 99% | 100%, 99% reached after 1,458,239 cycles | `make coverage-target` |
+| Stochastic model prediction of the 99% point | | 1.443 M cycles (Monte Carlo, 20 runs with queued jobs), 1.256 M (analytic chain, exponential busy periods) | `make coverage-target` |
 | Run-time stretch under bank contention | | 1.006 overall, 1.016 worst snippet | `make stretch` |
 | 4 KiB image, first R beat to last cluster claiming | about 530 cycles | 545 cycles | `make delivery` |
 | Clock, full size, slow corner, before layout | 333 MHz (3000 ps) | worst slack +268 ps on clk and +6,478 ps on wrck at ideal clocks, layout estimate met with 1 ps to spare | `make synth` |
@@ -232,8 +232,8 @@ of the release RTL.
 |---|---|---|
 | Unit tests of register file, sequencer with fault manager, library fetch, ring head, cluster tester, core slice and wrapper | pass | `make test` |
 | Top-level tests at one cluster (smoke, pass-through, AXI latency, image errors, resets, aborts, rotation, the grant in the rotate cycle, epochs, faults, wrapper, targets) | pass | `make test` |
-| Top-level tests of `dv/tb/tb.mk` at 16 clusters (smoke, pass-through, AXI latency, image errors, first cycle after reset, image delivery, aborts, faults) | PENDING_FULL | `make test-full` |
-| Fault campaign at 16 clusters: 16 permanent faults (4 of each kind) under 70% load | PENDING_CAMPAIGN | `make campaign` |
+| Top-level tests of `dv/tb/tb.mk` at 16 clusters (smoke, pass-through, AXI latency, image errors, first cycle after reset, image delivery, aborts, faults) | 7 of 8 pass. `t_passthru` fails its own bound (known issue) | `make test-full` |
+| Fault campaign at 16 clusters: 16 permanent faults (4 of each kind) under 70% load | all 16 quarantined in their first epoch, none in the fault-free run | `make campaign` |
 | Formal proofs (ownership, abort bound, slot accounting, FIFOs, exactly-once recording, wrapper crossing) | PENDING_FORMAL | `make formal` |
 | Line and branch coverage of `rtl/` in Verilator, unit and one-cluster top-level tests | 99.8% of lines, 99.2% of branches, 77 of 77 cover points | `make coverage` |
 | Mutants (36 deliberate test bugs, 6 of them in the wrapper) | 33 killed, 3 proved equivalent (m22, m35, m36), none waived | `make mutants`, `make mutant-eqv-m35`, `make mutant-eqv-m36` |
@@ -255,7 +255,8 @@ do not exercise the fault (the errant store on a snippet without stores).
 | hang | 8, 25, 42, 59 | epoch 1 | 51,353 to 218,197 | 0 |
 | errant store | 12, 29, 46, 63 | epoch 1 | 22,507 to 51,772 | 1 each |
 
-PENDING_FREE
+The fault-free run on the same seed logged and quarantined nothing, and its
+epoch closed complete after 811,630 cycles.
 
 The review record in [doc/design_review.rst](doc/design_review.rst) names the
 test or run that covers each finding.
@@ -271,4 +272,5 @@ What release 1.0 does not meet, or has not shown, is listed below.
 | Analytic coverage model | the chain assumes exponential busy periods and predicts the 99% point earlier than measured. The Monte Carlo runs queue the jobs as the testbench does and are the prediction given above |
 | Loose cycle limits | the image builder sets 8 cycles per retired instruction plus 4000, where the slowest shared run took 4.8 cycles per retired instruction (`make stretch`), which delays hang detection |
 | Testbench shortcuts | the core model finds its snippet by reading header word 0, and the job-loss test writes into the dispatcher model to replay one trace |
+| Full-size `t_passthru` | at 16 clusters the epoch of `t_passthru` closed complete after the test's bound of 2,500,000 cycles and before cycle 2,846,743, with all 384 pairs passed and no mismatch, so the test fails (`make test-full`). The errors after the first follow from the test stopping its wait without closing the epoch in the reference model. Its jobs average 87,560 cycles at 70% load, so a core can stay busy for over a million cycles, and the time to the last pair varies widely between runs (at one cluster 750,720 cycles on this RTL and 2,429,436 on the RTL before the need-bit and buffer changes). The bound was not raised |
 | Full-size top-level suite | `make test-full` covers the tests of `dv/tb/tb.mk` only, takes about an hour with the checkers on and is not in CI. The other top-level tests run at one cluster, and `t_rotation` also at two |
