@@ -131,12 +131,16 @@ RTL, one before the last change of the wrapper crossing, gave +574 ps and
 +268 ps on clk.
 
 A core does not run a snippet whose pass it has already given (specification,
-section 9.2). The difference between the model and the measurement comes from
-the job load. The testbench queues the jobs of each core, so a busy period has
+section 9.2). The testbench queues the jobs of each core, so a busy period has
 the mean of an exponential one and a much longer tail, and a core that misses
 a window can still be busy at the next window of that snippet. The Monte Carlo
-runs of the model draw busy periods from such a queue. The analytic chain
-keeps exponential ones and is optimistic.
+runs of the model draw busy periods from such a queue and come within 1% of
+the measured 99% point. The analytic chain keeps exponential ones and is
+optimistic.
+
+The abort, job-loss, coverage, stretch and campaign runs were compiled before
+the last change of the wrapper crossing. They hold the wrapper in reset
+throughout, so that change does not reach them.
 
 ## Area
 
