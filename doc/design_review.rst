@@ -148,4 +148,4 @@ proofs and the tests found later, are listed below.
      - A manager reset comes just after a clear of the wrapper crossing and is released by the confirmation of that clear. The wrapper side misses the short reset, pushes, and then clears its write pointer for the reset while the reader runs. The reader sees the pointer step back and hands the library fetch a slot that was never written. Found by a formal check of token order on free clocks.
      - high
      - The handshake no longer moves a FIFO pointer. Only a wrapper reset returns the pointers to zero. The reader samples ``wrst_ni`` on the same edges as the write pointer, holds its pointer at zero and takes no word while that sample is low, and the reset must span four ``clk_i`` edges. A manager reset stops the reader and keeps the words in the FIFO. The proof of token order is not finished (known issue).
-     - formal ``wrapper-cdc-order`` (no failure in the first 59 steps, unbounded proof times out), ``formal-sva-wrapper`` (``a_token_pushed``, ``a_release_safe`` on ``unit-wrapper``), ``unit-wrapper``
+     - formal ``wrapper-cdc-pointer`` (proved), ``wrapper-cdc-order`` (no failure in the first 59 steps, unbounded proof times out), ``formal-sva-wrapper`` (``a_token_pushed``, ``a_release_safe`` on ``unit-wrapper``), ``unit-wrapper``
