@@ -98,7 +98,7 @@ Everything runs from the repository root.
 | `make test-full` | the top-level tests of `dv/tb/tb.mk` at 16 clusters |
 | `make abort-full`, `make jobloss`, `make coverage-target`, `make stretch`, `make delivery`, `make campaign` | the full-size measurements below |
 | `make images` | snippets, commit logs, golden signatures and images |
-| `bash .ci/run` | what CI runs, ending with `N passed, N failed` |
+| `bash .ci/run` | what CI runs, ending with `N passed, N failed` (115 passed, 0 failed and one known issue, in about 20 minutes on 8 cores) |
 
 The house tools and their commands are in [tools/](tools/README.rst).
 
@@ -238,7 +238,7 @@ of the release RTL.
 | Top-level tests at one cluster (smoke, pass-through, AXI latency, image errors, resets, aborts, rotation, the grant in the rotate cycle, epochs, faults, wrapper, targets) | pass | `make test` |
 | Top-level tests of `dv/tb/tb.mk` at 16 clusters (smoke, pass-through, AXI latency, image errors, first cycle after reset, image delivery, aborts, faults) | 7 of 8 pass. `t_passthru` fails its own bound (known issue) | `make test-full` |
 | Fault campaign at 16 clusters: 16 permanent faults (4 of each kind) under 70% load | all 16 quarantined in their first epoch, none in the fault-free run | `make campaign` |
-| Formal proofs (ownership, abort bound, slot accounting, FIFOs, exactly-once recording, wrapper crossing) | PENDING_FORMAL | `make formal` |
+| Formal proofs (ownership, abort bound, slot accounting, FIFOs, exactly-once recording, wrapper crossing) | 29 of 30 pass (19 proofs, cover and reach checks, 10 simulation runs of the same properties). The token-order proof of the wrapper crossing does not finish (known issue) | `make formal` |
 | Line and branch coverage of `rtl/` in Verilator, unit and one-cluster top-level tests | 99.8% of lines, 99.2% of branches, 77 of 77 cover points | `make coverage` |
 | Mutants (36 deliberate test bugs, 6 of them in the wrapper) | 33 killed, 3 proved equivalent (m22, m35, m36), none waived | `make mutants`, `make mutant-eqv-m35`, `make mutant-eqv-m36` |
 | Murphi models of the claim protocol and the buffer handoff | pass, with every switched-off rule failing as expected | `make model` |
