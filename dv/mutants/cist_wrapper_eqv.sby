@@ -32,10 +32,10 @@ bmc: smtbmc yices
 
 [script]
 read_slang cist_pkg.sv cist_apb_if.sv cist_wimg_if.sv cist_sync.sv cist_async_fifo.sv cist_wrapper_tap.sv cist_wrapper_cdc.sv cist_wrapper.sv cist_wrapper_eqv.sv cist_sync_mutant.sv cist_async_fifo_mutant.sv cist_wrapper_tap_mutant.sv cist_wrapper_cdc_mutant.sv cist_wrapper_mutant.sv cist_wrapper_eqv_mutant.sv --top cist_wrapper_eqv --top cist_wrapper_eqv_mutant
-invariant: read_verilog -sv -formal -D DRAINED_INVARIANT cist_wrapper_miter.sv
-downinv: read_verilog -sv -formal -D DOWN_INVARIANT cist_wrapper_miter.sv
-pdr: read_verilog -sv -formal cist_wrapper_miter.sv
-bmc: read_verilog -sv -formal cist_wrapper_miter.sv
+invariant: read_verilog -sv -formal -D DRAINED_INVARIANT cist_wrapper_reset_env.sv cist_wrapper_miter.sv
+downinv: read_verilog -sv -formal -D DOWN_INVARIANT cist_wrapper_reset_env.sv cist_wrapper_miter.sv
+pdr: read_verilog -sv -formal cist_wrapper_reset_env.sv cist_wrapper_miter.sv
+bmc: read_verilog -sv -formal cist_wrapper_reset_env.sv cist_wrapper_miter.sv
 prep -top cist_wrapper_miter
 memory_map
 setundef -zero -init
@@ -50,6 +50,7 @@ rtl/wrapper/cist_wrapper_tap.sv
 rtl/wrapper/cist_wrapper_cdc.sv
 rtl/wrapper/cist_wrapper.sv
 dv/mutants/cist_wrapper_eqv.sv
+formal/wrapper_cdc/cist_wrapper_reset_env.sv
 dv/mutants/cist_wrapper_miter.sv
 ${EQV_MUTANT}/cist_sync_mutant.sv
 ${EQV_MUTANT}/cist_async_fifo_mutant.sv

@@ -118,85 +118,26 @@ module cist_wrapper_miter (
   );
 
   // ==========================================================================
-  // Clock edges
+  // Clock edges and reset rules
   // ==========================================================================
 
-  reg clk_prev;
-  reg wrck_prev;
-  reg rst_prev;
-  reg wrst_prev;
+  wire clk_rise;
+  wire wrck_rise;
+  wire wrst_release;
+  wire both_reset;
+  wire started;
 
-  always @($global_clock) begin
-    clk_prev  <= clk_i;
-    wrck_prev <= wrck_i;
-    rst_prev  <= rst_ni;
-    wrst_prev <= wrst_ni;
-  end
-
-  wire clk_rise  = !clk_prev && clk_i;
-  wire wrck_rise = !wrck_prev && wrck_i;
-
-  // ==========================================================================
-  // Reset rules
-  // ==========================================================================
-
-  // Rising edges seen with each reset low, and whether both sides have been
-  // reset since power-up. The initial values mark the first step for the
-  // solver.
-  reg [2:0] wrst_low_edges = 3'd0;
-  reg [2:0] wrst_low_clks  = 3'd0;
-  reg       rst_low_edge   = 1'b0;
-  reg       rst_seen       = 1'b0;
-  reg       started        = 1'b0;
-
-  always @(posedge wrck_i) begin
-    if (wrst_ni) begin
-      wrst_low_edges <= 3'd0;
-    end else if (wrst_low_edges != 3'd4) begin
-      wrst_low_edges <= wrst_low_edges + 3'd1;
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (wrst_ni) begin
-      wrst_low_clks <= 3'd0;
-    end else if (wrst_low_clks != 3'd4) begin
-      wrst_low_clks <= wrst_low_clks + 3'd1;
-    end
-  end
-
-  always @(posedge clk_i) begin
-    rst_low_edge <= !rst_ni;
-    if (!rst_ni) begin
-      rst_seen <= 1'b1;
-    end
-  end
-
-  wire both_reset = rst_seen && (wrst_low_edges == 3'd4);
-
-  always @($global_clock) begin
-    if (both_reset) begin
-      started <= 1'b1;
-    end
-  end
-
-  // Both sides start in reset and stay there until each clock has seen its
-  // own reset, so that both copies leave reset in the same state. From then
-  // on a reset may be asserted at any step. It is released only on a rising
-  // edge of its own clock, the wrapper reset after four rising edges of
-  // wrck_i and four of clk_i with it low, and the manager reset after one
-  // of clk_i.
-  always @* begin
-    if (!started && !both_reset) begin
-      assume (!rst_ni && !wrst_ni);
-    end
-    if (wrst_ni && !wrst_prev) begin
-      assume (wrck_rise && wrst_low_edges == 3'd4 && wrst_low_clks == 3'd4);
-    end
-    if (rst_ni && !rst_prev) begin
-      assume (clk_rise && rst_low_edge);
-    end
-  end
+  cist_wrapper_reset_env u_env (
+      .clk_i       (clk_i),
+      .wrck_i      (wrck_i),
+      .rst_ni      (rst_ni),
+      .wrst_ni     (wrst_ni),
+      .clk_rise    (clk_rise),
+      .wrck_rise   (wrck_rise),
+      .wrst_release(wrst_release),
+      .both_reset  (both_reset),
+      .started     (started)
+  );
 
   // ==========================================================================
   // Equivalence

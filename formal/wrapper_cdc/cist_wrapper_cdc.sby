@@ -25,8 +25,8 @@ bmc: abc bmc3
 
 [script]
 read_slang cist_pkg.sv cist_apb_if.sv cist_wimg_if.sv cist_sync.sv cist_async_fifo.sv cist_wrapper_cdc.sv cist_wrapper_cdc_ports.sv --top cist_wrapper_cdc_ports
-~pointer: read_verilog -sv -formal cist_wrapper_cdc_fv.sv
-pointer: read_verilog -sv -formal -DPOINTER_ONLY cist_wrapper_cdc_fv.sv
+~pointer: read_verilog -sv -formal cist_wrapper_reset_env.sv cist_wrapper_cdc_fv.sv
+pointer: read_verilog -sv -formal -DPOINTER_ONLY cist_wrapper_reset_env.sv cist_wrapper_cdc_fv.sv
 prep -top cist_wrapper_cdc_fv
 memory_map
 setundef -zero -init
@@ -39,4 +39,5 @@ rtl/common/cist_sync.sv
 rtl/common/cist_async_fifo.sv
 rtl/wrapper/cist_wrapper_cdc.sv
 formal/wrapper_cdc/cist_wrapper_cdc_ports.sv
+formal/wrapper_cdc/cist_wrapper_reset_env.sv
 formal/wrapper_cdc/cist_wrapper_cdc_fv.sv
