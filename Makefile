@@ -43,9 +43,9 @@ help:
 # Lint
 # ============================================================================
 
+# Builds B of lint-vl-B and lint-slang-B; lint takes them after the fragments
+# are included (Tests, below)
 LINT_BUILDS := wrap1 wrap0
-
-lint: $(addprefix lint-vl-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
 
 lint-vl-wrap1:
 	@$(CHECK) $@ $(VL_LINT) -f $(RTL_F) -f $(MACRO_F) --top-module cist_top -GWRAPPER_EN=1
@@ -63,8 +63,11 @@ lint-slang-wrap0:
 # Structural check
 # ============================================================================
 
-elab:
-	@$(CHECK) elab-wrap1 $(ELAB_CHECK) --top cist_top -f $(RTL_F)
+# Builds B of elab-B; elab takes them after the fragments are included
+ELAB_BUILDS := wrap1
+
+elab-wrap1:
+	@$(CHECK) $@ $(ELAB_CHECK) --top cist_top -f $(RTL_F)
 
 # ============================================================================
 # Tests
@@ -90,19 +93,58 @@ test: $(UNIT_TESTS) $(TOP_TESTS)
 
 test-vl: $(TOP_TESTS_VL)
 
+# Lint and structural check of each build, with those that fragments add
+lint: $(LINT_BUILDS:%=lint-vl-%) $(LINT_BUILDS:%=lint-slang-%)
+
+elab: $(ELAB_BUILDS:%=elab-%)
+
 # ============================================================================
 # CI
 # ============================================================================
 
+# Like .ci/run, without its installs and its separate image build: fails when
+# the make call fails or the summary does. CI's check wrapper records each
+# result as check.sh does, but a failing known issue does not fail its target.
 ci:
 	@rm -rf build/results
-	-@$(MAKE) --no-print-directory -k lint test elab mutants coverage formal
-	@scripts/summary.sh
+	@status=0; \
+	 CI_TOP=$(CURDIR) $(MAKE) --no-print-directory -k CHECK=scripts/ci_check.sh \
+	   lint test elab mutants coverage formal || { status=1; echo "ci: the make call failed"; }; \
+	 scripts/summary.sh || status=1; \
+	 exit $$status
+
+# Every check that `make lint test elab mutants coverage formal` records in
+# build/results/NAME, one a line. scripts/summary.sh fails on each one without
+# a result. The list is read from the variables of those targets, so a make
+# fragment's checks are expected as soon as it appends them to:
+#   LINT_BUILDS   build B, with rules lint-vl-B and lint-slang-B
+#   ELAB_BUILDS   build B, with a rule elab-B
+#   UNIT_TESTS    check names, or names of targets whose prerequisites are
+#   TOP_TESTS     checks (or again such targets), expanded through make's
+#                 database
+#   MUTANT_TESTS  unit tests whose rows of dv/mutants/mutants.tsv run as the
+#                 checks mutant-ID (scripts/mutants/run.sh must know the unit)
+# plus the check coverage, and FORMAL_CHECKS, which the formal target runs
+# from formal/formal.mk alone. Include a fragment with the -include lines of
+# Tests, before the rules of test, lint and elab read these lists; a check
+# appended too late is listed but not run, and so fails.
+list-checks:
+	@{ printf '%s\n' $(LINT_BUILDS:%=lint-vl-%) $(LINT_BUILDS:%=lint-slang-%) $(ELAB_BUILDS:%=elab-%); \
+	   $(MAKE) --no-print-directory -pq list-checks-db 2>/dev/null \
+	     | awk -f scripts/leaf_checks.awk -v goals='$(UNIT_TESTS) $(TOP_TESTS)'; \
+	   printf '%s\n' coverage $(FORMAL_CHECKS); \
+	   grep -v '^#' dv/mutants/mutants.tsv | tail -n +2 \
+	     | awk -F'\t' -v tests=' $(MUTANT_TESTS) ' 'index(tests, " " $$8 " ") { print "mutant-" $$1 }'; \
+	 } | awk '!seen[$$0]++'
+
+# A goal with nothing to do, for the database that list-checks reads
+list-checks-db:
 
 clean:
 	rm -rf build
 
-.PHONY: help lint elab test ci clean $(addprefix lint-vl-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
+.PHONY: help lint elab test ci list-checks list-checks-db clean $(addprefix lint-vl-,$(LINT_BUILDS)) \
+        $(addprefix lint-slang-,$(LINT_BUILDS)) $(ELAB_BUILDS:%=elab-%)
 
 # ============================================================================
 # Synthesis
@@ -140,7 +182,7 @@ pnr:
 # ============================================================================
 
 # Units whose own tests pass, so that their share of the mutants runs in CI
-MUTANT_TESTS := unit-seq-fm unit-cluster unit-core-slice unit-regfile unit-wrapper \
+MUTANT_TESTS += unit-seq-fm unit-cluster unit-core-slice unit-regfile unit-wrapper \
                 unit-lib-fetch unit-ring-head
 
 mutants:
