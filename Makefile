@@ -85,6 +85,7 @@ TOP_TESTS_VL :=
 -include formal/formal.mk
 -include model/model.mk
 -include model/stochastic/stoch.mk
+-include $(wildcard dv/lbist/*.mk dv/lbist/unit/*/*.mk)
 
 # The one-cluster top-level tests run in Verilator under make coverage, which
 # builds them with coverage and fails on any failed run. test-vl runs them
