@@ -11,6 +11,9 @@ SIM_TOP       = --top
 # Structural check: no unintended latch, loop, undriven or multiply driven net
 ELAB_CHECK    = gatesyn lint --rules chip --no-latches $(foreach m,$(MACRO_MODELS),--ours $(m))
 
+# The same with the clock gate cell left as a black box
+ELAB_CHECK_GATED = gatesyn lint --rules chip --no-latches --blackbox cist_clock_gate
+
 # Full synthesis (script in tools/)
 SYNTH_RUN     = gatesyn tools/synth.tcl
 
