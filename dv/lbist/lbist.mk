@@ -12,16 +12,16 @@ LINT_BUILDS += lbist lbist_small
 ELAB_BUILDS += lbist
 
 lint-vl-lbist:
-	@$(CHECK) $@ verilator --lint-only -Wall $(LBIST_VLT) -f $(LBIST_F) --top-module cist_lbist_top
+	@$(CHECK) $@ verilator --lint-only -Wall $(LBIST_VLT) -f $(LBIST_F) -f $(MACRO_F) --top-module cist_lbist_top
 
 lint-vl-lbist_small:
-	@$(CHECK) $@ verilator --lint-only -Wall $(LBIST_VLT) -f $(LBIST_F) --top-module cist_lbist_top $(LBIST_SMALL)
+	@$(CHECK) $@ verilator --lint-only -Wall $(LBIST_VLT) -f $(LBIST_F) -f $(MACRO_F) --top-module cist_lbist_top $(LBIST_SMALL)
 
 lint-slang-lbist:
-	@$(CHECK) $@ slang -f $(LBIST_F) --top cist_lbist_top
+	@$(CHECK) $@ slang -f $(LBIST_F) -f $(MACRO_F) --top cist_lbist_top
 
 lint-slang-lbist_small:
-	@$(CHECK) $@ slang -f $(LBIST_F) --top cist_lbist_top $(subst -G,-G ,$(LBIST_SMALL))
+	@$(CHECK) $@ slang -f $(LBIST_F) -f $(MACRO_F) --top cist_lbist_top $(subst -G,-G ,$(LBIST_SMALL))
 
 # The clock gate holds the one intended latch, so it is left out as a black box
 elab-lbist:
