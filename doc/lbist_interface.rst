@@ -270,6 +270,24 @@ cycles after a revoke or ``rst_ni`` is sampled. Every case is within the
 A release in progress ignores every further cause. An abort while no run is
 requested or owned is ignored.
 
+4.5 Protocol model
+------------------
+
+The handshake and the release are model-checked cycle by cycle with a system
+that samples request at each edge, so it can raise grant in the cycle request
+falls, drop grant at any point while owned, and resume traffic once both
+signals are low (``make model``, model ``cist_lbist_own``). The model has
+settle time and reset width of two cycles, one run at a time, and no scan
+data. It checks that live traffic never meets isolation, reset, scan enable or
+a test pulse, that no test pulse comes without isolation, that isolation
+holds while grant is high after a release, and that request falls within the
+release bound. Three rules of this section are each switched off in a variant
+and give a counterexample: ignoring a grant sampled as request falls, raising
+request only after grant was sampled low, and holding reset and isolation
+until grant is low. Each counterexample is repeated by a top-level test (abort
+in the grant cycle, START while the old grant is high, and the release with
+grant held high).
+
 5 Scan structure
 ================
 

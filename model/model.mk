@@ -1,5 +1,5 @@
 # ============================================================================
-# model.mk : Murphi model checks of the claim and buffer protocols
+# model.mk : Murphi model checks of the claim, buffer and partition protocols
 # ============================================================================
 
 SHELL := /bin/bash
@@ -9,7 +9,7 @@ MODEL_BUILD   := build/model
 MODEL_RUMUR   := rumur --deadlock-detection stuck
 MODEL_CC      := cc -O2 -mcx16
 MODEL_LIMIT   := 300
-MODEL_NAMES   := cist_claim cist_buffer
+MODEL_NAMES   := cist_claim cist_buffer cist_lbist_own
 
 # ============================================================================
 # Models as written
@@ -74,6 +74,9 @@ $(eval $(call model_variant,drain-limit,cist_claim,LIMIT_KEEPS_CORE=false,presen
 $(eval $(call model_variant,no-guard,cist_buffer,STALE_GUARD=false,buffer written under a bound core))
 $(eval $(call model_variant,no-refresh,cist_buffer,REFRESH_CYCLES=0,buffer written under a bound core))
 $(eval $(call model_variant,empty-report,cist_buffer,STALE_GUARD=false FREE_IF_EMPTY=true,No error found))
+$(eval $(call model_variant,late-grant,cist_lbist_own,IGNORE_LATE_GRANT=false,live traffic on an isolated))
+$(eval $(call model_variant,old-grant,cist_lbist_own,REQUEST_AFTER_LOW=false,new request meets the grant))
+$(eval $(call model_variant,early-free,cist_lbist_own,HOLD_UNTIL_LOW=false,isolation dropped while grant is high))
 
 # ============================================================================
 # Targets
