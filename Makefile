@@ -30,6 +30,7 @@ help:
 	@echo "make mutant-eqv-m35  wrapper mutant m35 proved equal on free clocks"
 	@echo "make mutant-eqv-m36  wrapper mutant m36 proved equal on free clocks"
 	@echo "make synth     full-size synthesis and timing"
+	@echo "make synth-lbist  logic BIST subsystem synthesis and timing"
 	@echo "make pnr       layout of every unit, equivalence and gate-level runs"
 	@echo "make pnr-layout  layout of every unit with the sign-off table"
 	@echo "make pnr-eqv   routed unit netlists proved equal to their RTL"
@@ -152,6 +153,7 @@ clean:
 # ============================================================================
 
 include syn/synth.mk
+-include syn/lbist.mk
 -include syn/eqv.mk
 -include dv/gate/gate.mk
 
