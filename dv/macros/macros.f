@@ -6,3 +6,4 @@ dv/macros/fakeram_256x128.sv
 dv/macros/fakeram_256x64.sv
 dv/macros/fakeregfile_64x64.sv
 dv/macros/fakeregfile_128x64.sv
+dv/macros/ICGx1_ASAP7_75t_R.sv
