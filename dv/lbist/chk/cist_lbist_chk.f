@@ -1,0 +1,3 @@
+dv/lbist/chk/cist_lbist_stream_chk.sv
+dv/lbist/chk/cist_lbist_resp_chk.sv
+dv/lbist/chk/cist_lbist_decomp_chk.sv
