@@ -60,6 +60,7 @@ module cist_lbist_occ
   logic                         settle_one;
   logic                         div_met;
   logic                         settle_met;
+  logic       [NUM_DOMAINS-1:0] gate_en;
 
   // ==========================================================================
   // Run settings
@@ -242,15 +243,13 @@ module cist_lbist_occ
 
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain
 
-    logic gate_en;
-
     // The select is the boundary's held register, so the enable switches
     // only at a rising edge, while the gate latch is closed.
-    assign gate_en = own.held ? (own.free_run || test_en_q[d]) : part_clk_en_i[d];
+    assign gate_en[d] = own.held ? (own.free_run || test_en_q[d]) : part_clk_en_i[d];
 
     cist_clock_gate u_gate (
         .clk_i    (clk_i),
-        .en_i     (gate_en),
+        .en_i     (gate_en[d]),
         .test_en_i(1'b0),
         .clk_o    (part_clk_o[d])
     );

@@ -1,3 +1,5 @@
 dv/lbist/chk/cist_lbist_stream_chk.sv
 dv/lbist/chk/cist_lbist_resp_chk.sv
 dv/lbist/chk/cist_lbist_decomp_chk.sv
+dv/lbist/chk/cist_lbist_occ_chk.sv
+dv/lbist/chk/cist_lbist_boundary_chk.sv
