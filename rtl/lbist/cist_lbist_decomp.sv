@@ -66,6 +66,9 @@ module cist_lbist_decomp
   // ==========================================================================
 
   logic [NUM_CHAINS-1:0] stimulus;
+  logic                  bypass;
+
+  assign bypass = (cfg.mode == MODE_BYPASS);
 
   for (genvar chain = 0; chain < NUM_CHAINS; chain++) begin : g_stimulus
     logic shifted;
@@ -73,9 +76,9 @@ module cist_lbist_decomp
     assign shifted = ring_q[TAPS[chain][0]] ^ ring_q[TAPS[chain][1]] ^ ring_q[TAPS[chain][2]];
 
     if (chain < NUM_CHANNELS) begin : g_head
-      assign stimulus[chain] = (cfg.mode == MODE_BYPASS) ? beat.step_data[chain] : shifted;
+      assign stimulus[chain] = bypass ? beat.step_data[chain] : shifted;
     end else begin : g_tail
-      assign stimulus[chain] = (cfg.mode == MODE_BYPASS) ? resp.chain_out[chain-NUM_CHANNELS] : shifted;
+      assign stimulus[chain] = bypass ? resp.chain_out[chain-NUM_CHANNELS] : shifted;
     end
   end
 

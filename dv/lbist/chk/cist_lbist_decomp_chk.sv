@@ -31,14 +31,22 @@ module cist_lbist_decomp_chk
   assign init_step   = step_valid && (step_kind == BEAT_INIT);
   assign shift_step  = step_valid && (step_kind == BEAT_SHIFT);
 
+  // Values one cycle back
+  logic [NUM_CHAINS-1:0] scan_in_prev_q;
+  logic [    RING_W-1:0] ring_prev_q;
+
+  always_ff @(posedge clk_i) begin
+    scan_in_prev_q <= scan_in_o;
+    ring_prev_q    <= ring_q;
+  end
+
   // ==========================================================================
   // Scan-in registers
   // ==========================================================================
 
   a_scan_in_on_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !run_start && !shift_pulse |=> $stable(
-      scan_in_o
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !run_start && !shift_pulse |=> (scan_in_o == scan_in_prev_q))
   else $error("%m: scan-in registers moved without a shift pulse");
 
   a_scan_in_cleared :
@@ -49,29 +57,30 @@ module cist_lbist_decomp_chk
   // Ring generator
   // ==========================================================================
 
+  logic [RING_W-1:0] seed_q;
+
+  always_ff @(posedge clk_i) begin
+    seed_q <= prpg_seed;
+  end
+
   a_ring_seed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    run_start && (mode == MODE_LBIST) |=> ring_q == $past(
-      prpg_seed
-  ))
+    run_start && (mode == MODE_LBIST) |=> ring_q == seed_q)
   else $error("%m: ring generator not loaded from the seed");
 
   a_ring_header_clear :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !run_start && header_step |=> ring_q == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !run_start && header_step |=> ring_q == '0)
   else $error("%m: header beat left the ring generator set");
 
   a_ring_steps :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !run_start && !header_step && !init_step && !shift_pulse |=> $stable(
-      ring_q
-  ))
+    !run_start && !header_step && !init_step && !shift_pulse |=> (ring_q == ring_prev_q))
   else $error("%m: ring generator moved without a beat or a pulse");
 
   a_ring_bypass_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (mode == MODE_BYPASS) && !run_start |=> $stable(
-      ring_q
-  ))
+    (mode == MODE_BYPASS) && !run_start |=> (ring_q == ring_prev_q))
   else $error("%m: ring generator moved in bypass mode");
 
   // A stream-mode pulse without its beat would shift in stale channel data

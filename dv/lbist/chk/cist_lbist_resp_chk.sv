@@ -36,16 +36,33 @@ module cist_lbist_resp_chk
     input logic [HDR_BITS-1:0] header_q
 );
 
+  // Values one cycle back
+  logic [    MISR_W-1:0] signature_prev_q;
+  logic [NUM_CHAINS-1:0] chain_out_prev_q;
+  logic [  HDR_BITS-1:0] header_prev_q;
+
+  always_ff @(posedge clk_i) begin
+    signature_prev_q <= signature;
+    chain_out_prev_q <= chain_out;
+    header_prev_q    <= header_q;
+  end
+
   // ==========================================================================
   // Output beats
   // ==========================================================================
+
+  logic stepped_q;
+
+  always_ff @(posedge clk_i) begin
+    stepped_q <= rst_ni && step_valid;
+  end
 
   a_out_after_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_valid |=> out_valid)
   else $error("%m: step without an output beat one cycle later");
 
   a_out_only_after_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid |-> $past(step_valid))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid |-> stepped_q)
   else $error("%m: output beat without a step one cycle earlier");
 
   a_zero_beat :
@@ -57,27 +74,33 @@ module cist_lbist_resp_chk
   // Boundary registers, header and MISR
   // ==========================================================================
 
+  logic [      MISR_W-1:0] seed_q;
+  logic [SNAP_COUNT_W-1:0] snap_count_q;
+  logic                    snap_pop_q;
+
+  always_ff @(posedge clk_i) begin
+    seed_q       <= misr_seed;
+    snap_count_q <= snap_count;
+    snap_pop_q   <= snap_pop;
+  end
+
   a_misr_seed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) run_start |=> signature == $past(
-      misr_seed
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) run_start |=> signature == seed_q)
   else $error("%m: MISR not loaded from the seed");
 
   a_misr_on_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !run_start && !(shift_pulse && misr_en) |=> $stable(
-      signature
-  ))
+    !run_start && !(shift_pulse && misr_en) |=> (signature == signature_prev_q))
   else $error("%m: MISR stepped outside a compacting shift pulse");
 
   a_misr_lbist_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) shift_pulse && misr_en |-> mode == MODE_LBIST)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    shift_pulse && misr_en |-> mode == MODE_LBIST)
   else $error("%m: MISR enabled outside LBIST mode");
 
   a_scan_out_on_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !run_start && !shift_pulse |=> $stable(
-      chain_out
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !run_start && !shift_pulse |=> (chain_out == chain_out_prev_q))
   else $error("%m: scan-out registers moved without a shift pulse");
 
   a_scan_out_cleared :
@@ -86,9 +109,7 @@ module cist_lbist_resp_chk
 
   a_header_on_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !run_start && !(step_valid && step_kind == BEAT_HEADER) |=> $stable(
-      header_q
-  ))
+    !run_start && !(step_valid && step_kind == BEAT_HEADER) |=> (header_q == header_prev_q))
   else $error("%m: header changed without a header beat");
 
   // ==========================================================================
@@ -111,15 +132,12 @@ module cist_lbist_resp_chk
   a_snap_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     snap_take && snap_full && !run_start |=> snap_overflow
-      && (snap_count == $past(
-      snap_count
-  ) - SNAP_COUNT_W'($past(
-      snap_pop
-  ))))
+      && (snap_count == snap_count_q - SNAP_COUNT_W'(snap_pop_q)))
   else $error("%m: push into a full snapshot FIFO not dropped and flagged");
 
   a_snap_overflow_sticky :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) snap_overflow && !run_start |=> snap_overflow)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snap_overflow && !run_start |=> snap_overflow)
   else $error("%m: snapshot overflow cleared outside a start");
 
   a_snap_head_empty :

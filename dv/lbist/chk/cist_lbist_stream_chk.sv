@@ -53,7 +53,8 @@ module cist_lbist_stream_chk
   else $error("%m: stream ready or valid high in reset");
 
   a_quiet_in_flush :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flushing |-> !sin_ready_o && !sout_valid_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    flushing |-> !sin_ready_o && !sout_valid_o)
   else $error("%m: stream ready or valid high during a flush");
 
   a_flush_flag :
@@ -83,18 +84,25 @@ module cist_lbist_stream_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_accept == (sin_valid_i && sin_ready_o))
   else $error("%m: accept flag differs from the handshake");
 
+  // Values one cycle back
+  logic [NUM_CHANNELS-1:0] sin_data_q;
+  logic [NUM_CHANNELS-1:0] held_data_prev_q;
+  logic                    moved_q;
+
+  always_ff @(posedge clk_i) begin
+    sin_data_q       <= sin_data_i;
+    held_data_prev_q <= held_data_q;
+    moved_q          <= rst_ni && held_q && take && !flushing;
+  end
+
   a_accept_loads :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    in_accept && !flushing |=> held_q && (held_data_q == $past(
-      sin_data_i
-  )))
+    in_accept && !flushing |=> held_q && (held_data_q == sin_data_q))
   else $error("%m: accepted beat not held");
 
   a_held_waits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    held_q && !take && !flushing |=> held_q && $stable(
-      held_data_q
-  ))
+    held_q && !take && !flushing |=> held_q && (held_data_q == held_data_prev_q))
   else $error("%m: held beat lost or changed");
 
   a_take_of_held :
@@ -107,15 +115,11 @@ module cist_lbist_stream_chk
 
   a_step_follows_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    held_q && take && !flushing |=> step_valid && (step_data == $past(
-      held_data_q
-  )))
+    held_q && take && !flushing |=> step_valid && (step_data == held_data_prev_q))
   else $error("%m: taken beat missing from the step stage");
 
   a_step_from_take :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) step_valid |-> $past(
-      held_q && take && !flushing
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_valid |-> moved_q)
   else $error("%m: step without a taken beat");
 
   // ==========================================================================
