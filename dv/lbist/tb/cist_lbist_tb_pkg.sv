@@ -343,6 +343,31 @@ package cist_lbist_tb_pkg;
       end
     endfunction
 
+    function cist_lbist_tb_run_cfg copy();
+      cist_lbist_tb_run_cfg other;
+      other               = new(num_chains, num_channels, num_domains, snap_depth, 1);
+      other.max_len       = max_len;
+      other.mode          = mode;
+      other.chain_len     = chain_len;
+      other.patterns      = patterns;
+      other.shift_div     = shift_div;
+      other.settle        = settle;
+      other.reset_width   = reset_width;
+      other.train         = train;
+      other.domains       = domains;
+      other.init_beats    = init_beats;
+      other.test_point    = test_point;
+      other.snap_en       = snap_en;
+      other.snap_interval = snap_interval;
+      other.prpg_seed     = prpg_seed;
+      other.misr_seed     = misr_seed;
+      other.golden        = golden;
+      other.chain_mask    = chain_mask;
+      other.lengths       = lengths;
+      other.faults        = faults;
+      return other;
+    endfunction
+
     function void uniform_lengths();
       foreach (lengths[c]) lengths[c] = chain_len;
     endfunction
@@ -756,8 +781,8 @@ package cist_lbist_tb_pkg;
       apb.write(REG_IRQ_STATUS, 32'h1);
       apb.expect_read(REG_IRQ_STATUS, 32'h0, 32'hFFFF_FFFF, {what, ": IRQ_STATUS cleared"});
       if (cfg.snap_en) check_snapshots(model, what);
-      $display("%s: %s signature %h %s", what, cfg.describe(), model.misr,
-               model.pass ? "pass" : "fail");
+      $display("%s: %s grant at edge %0d, signature %h %s", what, cfg.describe(), grant_edge,
+               model.misr, model.pass ? "pass" : "fail");
     endtask
 
     function void expect_status(logic [31:0] status, logic [31:0] expected, string what);
