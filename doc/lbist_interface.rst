@@ -109,9 +109,13 @@ listed below.
    ``sout_data_o``      out    ``NUM_CHANNELS`` tester output beat, one bit per channel
    ===================  =====  ===============  ==============================================================
 
-Every output except ``part_clk_o`` and ``pready_o`` comes straight from a
-register. ``part_clk_en_i`` reaches the clock gates without a register while
-the system owns the partition.
+Every output comes straight from a register except ``part_clk_o``,
+``pready_o``, ``sin_ready_o``, ``sout_valid_o`` and ``sout_data_o``. The
+stream outputs are formed in the cycle from registers and the two resets,
+because ready must fall while the input stage is blocked and still allow one
+beat per cycle, and both must be low from the first cycle of a reset. None of
+them has a path from any other input port. ``part_clk_en_i`` reaches the
+clock gates without a register while the system owns the partition.
 
 Timing in this document counts ``clk_i`` rising edges. A signal that changes
 "at edge e" holds its new value in the cycle that follows edge e and is first
@@ -611,7 +615,7 @@ The register map is given below. The register header
    0x01C     SHIFT_DIV            RW, L   0          [3:0] ``D`` minus one
    0x020     SETTLE               RW, L   2          [3:0] ``S``, 1 to 15
    0x024     RESET_WIDTH          RW, L   8          [4:0] ``W``, 4 to 16
-   0x028     CAPTURE              RW, L   0xFF01     [1:0] TRAIN, ``N`` minus one; [15:8] DOMAINS
+   0x028     CAPTURE              RW, L   see below  [1:0] TRAIN, ``N`` minus one; [15:8] DOMAINS
    0x02C     INIT_BEATS           RW, L   0          [3:0] ``I``
    0x030     TEST_POINT           RW, L   0          [0] EN
    0x034     SNAP_CFG             RW, L   0          [3:0] interval ``k``; [8] EN
@@ -631,7 +635,9 @@ The register map is given below. The register header
    0x080+4i  CHAIN_MASK[i]        RW, L   0          bit ``b`` masks chain ``32 * i + b``
    ========  ===================  ======  =========  ====================================================
 
-CAPTURE.DOMAINS has ``NUM_DOMAINS`` bits and resets to all ones. There are
+CAPTURE.DOMAINS has ``NUM_DOMAINS`` bits and resets to all ones, and
+CAPTURE.TRAIN resets to 1 (two pulses), so CAPTURE reads 0x301 after reset at
+the default size. There are
 ``ceil(NUM_CHAINS / 32)`` CHAIN_MASK words, and bits for chains beyond
 ``NUM_CHAINS`` read as zero.
 
@@ -708,6 +714,9 @@ below.
    START write while a release runs                  refused, BUSY is high until the partition is free
    Revoke during a capture train                     no pulse after ``t0``, the train is cut short, release with reset
    Abort during a capture train                      as revoke, with ``t0`` one edge after the write
+   Abort after the last shift pulse, LBIST           ignored, the compare completes
+   Abort after the last shift pulse, compression     the release continues unchanged, the stream is flushed and the run
+   or bypass (output beats still outstanding)        ends with ABORTED and RUN_END instead of DONE
    ``rst_ni`` during a release                       the release continues unchanged
    Revoke, abort or ``rst_ni`` during a release      ignored, the release in progress continues
    Register write in the cycle the run ends          judged by BUSY before the completing edge
