@@ -3,3 +3,5 @@ dv/lbist/chk/cist_lbist_resp_chk.sv
 dv/lbist/chk/cist_lbist_decomp_chk.sv
 dv/lbist/chk/cist_lbist_occ_chk.sv
 dv/lbist/chk/cist_lbist_boundary_chk.sv
+dv/lbist/chk/cist_lbist_regfile_chk.sv
+dv/lbist/chk/cist_lbist_ctrl_chk.sv
