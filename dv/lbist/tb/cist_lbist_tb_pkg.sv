@@ -404,6 +404,18 @@ package cist_lbist_tb_pkg;
   // ==========================================================================
   // Environment
   // ==========================================================================
+  typedef enum int {
+    CUT_ABORT,
+    CUT_REVOKE,
+    CUT_RESET
+  } cut_e;
+
+  typedef enum int {
+    CUT_WAIT,
+    CUT_GRANT,
+    CUT_AFTER
+  } cut_when_e;
+
   class cist_lbist_tb_env #(
       int NUM_CHANNELS = 8
   );
@@ -565,7 +577,7 @@ package cist_lbist_tb_pkg;
 
     // Pulses, scan enable, isolation and test points of a whole LBIST run
     // against the model; returns the edge of the last shift pulse
-    function longint check_run_timing(cist_lbist_tb_run_cfg cfg);
+    function longint check_run_timing(cist_lbist_tb_run_cfg cfg, longint until_edge = -1);
       pulse_t pulses[$];
       longint g, a_end, e;
       int     index;
@@ -593,6 +605,10 @@ package cist_lbist_tb_pkg;
       // Every pulse from the edge after grant to the last shift pulse
       cfg.pulse_schedule(pulses);
       a_end = g + cfg.last_shift_offset();
+      if (until_edge >= 0 && until_edge < a_end) begin
+        a_end = until_edge;
+        while (pulses.size() > 0 && pulses[$].offset > until_edge - g) void'(pulses.pop_back());
+      end
       index = 0;
       for (e = g + 1; e <= a_end && e <= trace.last_edge(); e++) begin
         cycle = trace.at(e);
@@ -649,7 +665,7 @@ package cist_lbist_tb_pkg;
       if (!pulsed) begin
         expect_at(t0 + 1, {cause, ": part_req_o"}, trace.at(t0 + 1).req, 1'b0);
         for (e = t0 + 1; trace.has(e + 1); e++) begin
-          tb_check(trace.at(e).pulses == 0 || !trace.at(e - 1).iso, $sformatf(
+          tb_check(trace.at(e).pulses == 0 || !trace.at(e).iso, $sformatf(
                    "%s: pulse at edge %0d after t0 %0d", cause, e, t0));
           tb_check(trace.at(e).part_rst_n, $sformatf("%s: partition reset at edge %0d", cause, e));
           if (!trace.at(e).gnt) break;
@@ -783,6 +799,114 @@ package cist_lbist_tb_pkg;
       if (cfg.snap_en) check_snapshots(model, what);
       $display("%s: %s grant at edge %0d, signature %h %s", what, cfg.describe(), grant_edge,
                model.misr, model.pass ? "pass" : "fail");
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Runs cut short by an abort, a revoke or rst_ni
+    // ------------------------------------------------------------------------
+    // 'at' is the release start t0 as an offset from the grant edge g.
+    // CUT_WAIT places t0 before grant and CUT_GRANT on the grant edge, where
+    // g = START edge + 4 + the system's fixed grant delay.
+    task interrupt_run(cist_lbist_tb_run_cfg cfg, cut_e cut, cut_when_e when, longint at,
+                       string what, output longint release_cycles);
+      logic        [31:0] status;
+      longint             g;
+      longint             t0;
+      longint             cause_edge;
+      longint             back;
+      bit                 pulsed;
+      int                 reset_cycles;
+      int unsigned        delay;
+
+      release_cycles = -1;
+      build_partition(cfg);
+      program_registers(cfg);
+      apb.write(REG_IRQ_ENABLE, 32'h1);
+      delay = (when == CUT_WAIT) ? 40 : 5;
+      system.grant_delay_min = delay;
+      system.grant_delay_max = delay;
+      system.revoke_after    = (cut == CUT_REVOKE) ? int'(at - 1) : -1;
+      start();
+
+      // Release start
+      g = start_edge + 4 + delay;
+      case (when)
+        CUT_WAIT:  t0 = start_edge + 8;
+        CUT_GRANT: t0 = g;
+        default:   t0 = g + at;
+      endcase
+      case (cut)
+        CUT_ABORT: begin
+          wait_edge(t0 - 4);
+          apb.write(REG_CMD, CMD_ABORT);
+          tb_check(apb.last_edge == t0 - 1, $sformatf(
+                   "%s: abort completed at edge %0d, planned %0d", what, apb.last_edge, t0 - 1));
+          cause_edge = apb.last_edge;
+        end
+        CUT_RESET: begin
+          wait_edge(t0 - 1);
+          vif.rst_n = 1'b0;
+          reset_cycles = 1 + rng.below(6);
+          cycles(reset_cycles);
+          vif.rst_n  = 1'b1;
+          cause_edge = t0;
+        end
+        default: begin
+          wait_edge(g + at + 2);
+          cause_edge = t0;
+        end
+      endcase
+
+      // Back to idle: the registers are lost after rst_ni
+      do begin
+        cycles(4);
+        apb.read(REG_STATUS, status);
+      end while (status[ST_BUSY] !== 1'b0 && vif.edge_count < t0 + 400);
+
+      if (when != CUT_WAIT) begin
+        tb_check(trace.find_grant(start_edge + 1) == g, $sformatf(
+                 "%s: grant at edge %0d, planned %0d", what, trace.find_grant(start_edge + 1), g));
+      end
+      if (cut == CUT_REVOKE)
+        tb_check(system.revoke_edges.size() > 0 && system.revoke_edges[$] == t0, $sformatf(
+                 "%s: revoke not at the planned edge %0d", what, t0));
+      grant_edge = g;
+
+      pulsed = 1'b0;
+      if (when == CUT_AFTER)
+        for (longint e = g + 1; e < t0; e++) if (trace.at(e).pulses != 0) pulsed = 1'b1;
+      if (when == CUT_AFTER && t0 > g + 3) void'(check_run_timing(cfg, t0));
+      if (when == CUT_GRANT)
+        expect_at(g + 1, {what, ": part_iso_o after an abort at grant"}, trace.at(g + 1).iso, 1'b0);
+      back = check_release(t0, pulsed, cfg.settle, cfg.reset_width, what);
+
+      release_cycles = release_time(cause_edge);
+      note_release(release_cycles, what);
+      tb_check(release_cycles == (pulsed ? cfg.settle + cfg.reset_width : 0) + (cut == CUT_ABORT),
+               $sformatf(
+               "%s: request fell %0d cycles after the cause, %s",
+               what,
+               release_cycles,
+               pulsed ? "after a pulse" : "before any pulse"
+               ));
+
+      case (cut)
+        CUT_ABORT:
+        expect_status(status, (32'h1 << ST_ABORTED) | (32'h1 << ST_PART_FREE), {what, " (abort)"});
+        CUT_REVOKE:
+        expect_status(status, (32'h1 << ST_REVOKED) | (32'h1 << ST_PART_FREE), {what, " (revoke)"});
+        default: expect_status(status, 32'h1 << ST_PART_FREE, {what, " (rst_ni)"});
+      endcase
+      if (cut != CUT_RESET) begin
+        apb.expect_read(REG_IRQ_STATUS, 32'h1, '1, {what, ": IRQ_STATUS"});
+        apb.write(REG_IRQ_STATUS, 32'h1);
+      end else begin
+        apb.expect_read(REG_IRQ_STATUS, 32'h0, '1, {what, ": IRQ_STATUS after rst_ni"});
+        apb.expect_read(REG_SETTLE, 32'h2, '1, {what, ": SETTLE after rst_ni"});
+      end
+      system.revoke_after = -1;
+      $display("%s: t0 at grant + %0d, %s, request low %0d cycles after the cause", what, t0 - g,
+               pulsed ? "after a pulse" : "before any pulse", release_cycles);
     endtask
 
     function void expect_status(logic [31:0] status, logic [31:0] expected, string what);

@@ -1,0 +1,135 @@
+// ============================================================================
+// t_lbist_resets.sv : rst_ni and sys_rst_ni alone, APB right after each
+// ============================================================================
+
+module t_lbist_resets #(
+    parameter int NUM_CHAINS   = 128,
+    parameter int NUM_CHANNELS = 8,
+    parameter int NUM_DOMAINS  = 2,
+    parameter int CHAIN_LEN_W  = 12,
+    parameter int SNAP_DEPTH   = 8
+);
+  import cist_lbist_ref_pkg::*;
+  import cist_lbist_tb_pkg::*;
+
+  cist_lbist_tb_top #(
+      .NUM_CHAINS  (NUM_CHAINS),
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_DOMAINS (NUM_DOMAINS),
+      .CHAIN_LEN_W (CHAIN_LEN_W),
+      .SNAP_DEPTH  (SNAP_DEPTH)
+  ) tb ();
+
+  cist_lbist_tb_run_cfg        cfg;
+  cist_lbist_ref_lbist         model;
+  longint                      cycles_taken;
+  longint                      reset_edge;
+  longint                      end_edge;
+  logic                 [31:0] value;
+  cycle_t                      cycle;
+
+  // Reads ID and writes and reads SETTLE, the first access starting in the
+  // first cycle after the reset ends
+  task automatic access_after_reset(string what, bit releasing = 1'b0);
+    tb.env.apb.read(REG_ID, value);
+    tb_check(value === ID_VALUE && tb.env.apb.last_waits == 0, $sformatf(
+             "%s: first read gave %h after %0d wait states", what, value, tb.env.apb.last_waits));
+    tb_check(tb.env.apb.last_edge == end_edge + 2, $sformatf(
+             "%s: first access completed at edge %0d, reset ended at %0d",
+             what,
+             tb.env.apb.last_edge,
+             end_edge
+             ));
+    if (releasing) begin
+      tb.env.apb.read(REG_STATUS, value);
+      tb_check(value[ST_BUSY] && !value[ST_PART_FREE] && value[3:1] == 0 && value[8:4] == 0,
+               $sformatf("%s: STATUS %h while the release runs", what, value));
+      tb.env.apb.write(REG_SETTLE, 32'd7, 1'b1);
+      tb.env.apb.write(REG_IRQ_ENABLE, 32'h1);
+      tb.env.apb.expect_read(REG_IRQ_ENABLE, 32'h1, '1, {what, ": IRQ_ENABLE written"});
+    end else begin
+      tb.env.apb.expect_read(REG_STATUS, 32'h200, '1, {what, ": STATUS"});
+      tb.env.apb.write(REG_SETTLE, 32'd7);
+      tb.env.apb.expect_read(REG_SETTLE, 32'd7, '1, {what, ": SETTLE written"});
+    end
+  endtask
+
+  // Drives a reset low at the next falling edge for 'width' cycles; the
+  // first edge that samples it high again is end_edge
+  task automatic pulse_reset(bit system, int width);
+    @(negedge tb.clk);
+    if (system) tb.bus.sys_rst_n = 1'b0;
+    else tb.bus.rst_n = 1'b0;
+    reset_edge = tb.env.now_edge() + 1;
+    repeat (width) @(negedge tb.clk);
+    if (system) tb.bus.sys_rst_n = 1'b1;
+    else tb.bus.rst_n = 1'b1;
+    end_edge = tb.env.now_edge() + 1;
+  endtask
+
+  initial begin
+    tb.begin_test("t_lbist_resets", 64'd71);
+    tb.env.power_on();
+    tb.env.trace_on();
+
+    // rst_ni while idle: no request, registers back to reset
+    tb.env.apb.write(REG_SETTLE, 32'd9);
+    pulse_reset(1'b0, 3);
+    access_after_reset("rst_ni while idle");
+    for (longint e = reset_edge; e < tb.env.now_edge(); e++)
+    tb_check(!tb.env.trace.at(e).req && !tb.env.trace.at(e).iso, "request after rst_ni while idle");
+
+    // rst_ni alone with the largest settle time and reset width
+    cfg             = tb.env.new_cfg();
+    cfg.chain_len   = 20;
+    cfg.patterns    = 3;
+    cfg.settle      = 15;
+    cfg.reset_width = 16;
+    cfg.train       = 2;
+    cfg.prpg_seed   = 64'hC0DE_0000_1111_2222;
+    cfg.vary_lengths(tb.env.rng);
+    tb.env.interrupt_run(cfg, CUT_RESET, CUT_AFTER, 2 + cfg.settle + 9, "rst_ni mid-shift",
+                         cycles_taken);
+    tb.env.interrupt_run(cfg, CUT_RESET, CUT_AFTER,
+                         2 + cfg.settle + (cfg.chain_len + 1) + cfg.settle + 1, "rst_ni mid-train",
+                         cycles_taken);
+    tb.env.interrupt_run(cfg, CUT_RESET, CUT_WAIT, 0, "rst_ni waiting for grant", cycles_taken);
+    tb.env.interrupt_run(cfg, CUT_RESET, CUT_GRANT, 0, "rst_ni at the grant edge", cycles_taken);
+    tb.env.interrupt_run(cfg, CUT_RESET, CUT_AFTER, 1, "rst_ni in setup", cycles_taken);
+
+    // APB in the first cycle after rst_ni during a run
+    tb.env.build_partition(cfg);
+    tb.env.program_registers(cfg);
+    tb.env.start();
+    tb.env.wait_edge(tb.env.start_edge + 30);
+    pulse_reset(1'b0, 2);
+    access_after_reset("rst_ni during a run", 1'b1);
+    tb.env.wait_idle(value);
+
+    // sys_rst_ni alone mid-run
+    tb.env.build_partition(cfg);
+    tb.env.program_registers(cfg);
+    tb.env.start();
+    tb.env.wait_edge(tb.env.start_edge + 40);
+    pulse_reset(1'b1, 6);
+    access_after_reset("sys_rst_ni during a run");
+    for (longint e = reset_edge + 1; e <= end_edge; e++) begin
+      cycle = tb.env.trace.at(e);
+      tb_check(!cycle.req && !cycle.iso && !cycle.scan_en && !cycle.tpe && cycle.part_rst_n,
+               $sformatf("sys_rst_ni: outputs not safe at edge %0d", e));
+      tb_check(cycle.pulses == cycle.clk_en, $sformatf(
+               "sys_rst_ni: pulses %b at edge %0d with enables %b",
+               cycle.pulses[MAX_DOMAINS-1:0],
+               e,
+               cycle.clk_en[MAX_DOMAINS-1:0]
+               ));
+    end
+    tb.env.apb.expect_read(REG_SIG_LO, 32'h0, '1, "SIG_LO after sys_rst_ni");
+
+    // A full run after both resets
+    tb.env.run_lbist(cfg, "run after the resets", model);
+
+    tb_finish();
+  end
+
+endmodule
