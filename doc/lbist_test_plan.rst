@@ -1,0 +1,280 @@
+==========================================================
+Caloocan-IST logic BIST subsystem test plan
+==========================================================
+
+1 Verification approach
+=======================
+
+The logic BIST and scan-compression subsystem (``cist_lbist_top``) is tested
+at its ports. The harness connects it to a partition model, a system model,
+an APB host and a tester, and every expected value comes from the
+transaction-level reference model, which is written from the interface
+specification alone. Golden signatures are the model's, never the design's.
+
+Every test is self-checking and runs in the simulator and in Verilator on a
+fixed seed, with the unit checkers of the design and the port checker of
+section 2.5 bound. A test ends with the line ``PASS <name>`` or
+``FAIL <name>``, and a failed assertion fails the run. Verilator builds start
+every flop from a random value (``--x-initial unique`` with
+``+verilator+rand+reset+2``). The simulator starts the design from unknown
+values, and the reset test also from a random two-state start.
+
+2 Testbench
+===========
+
+2.1 Harness
+-----------
+
+The harness ``cist_lbist_tb_top`` holds the design, a 3.0 ns clock, both
+resets, the models below and the port checker. Each test is a top module
+``t_lbist_<name>`` that instantiates the harness as ``tb`` (with other
+parameters where it needs them), calls ``tb.begin_test`` and drives the run
+through the environment ``tb.env``. The compression and bypass tests follow
+the same scheme.
+
+Every input driven by the testbench changes at the falling edge of
+``clk_i``. Outputs are sampled a quarter period later, so the values seen
+are the ones that the next rising edge samples. The port trace keeps one
+record per rising edge with the sampled ownership outputs, grant, clock
+enables, ``irq_o`` and the partition clock pulses that coincide with that
+edge. Timing checks compare this trace with the cycle formulas of the
+specification.
+
+The environment classes are listed below.
+
+.. table:: Environment classes
+
+   =========================  ================================================================
+   Class                      Job
+   =========================  ================================================================
+   ``cist_lbist_tb_apb``      APB4 host, checks PSLVERR of every access and zero wait states
+   ``cist_lbist_tb_run_cfg``  settings of one run, chain lengths and faults
+   ``cist_lbist_tb_trace``    one record per clock edge of the ownership ports and pulses
+   ``cist_lbist_tb_env``      programs, starts, aborts and checks runs against the model
+   ``cist_lbist_tb_tester``   stream port tester (compression and bypass)
+   =========================  ================================================================
+
+2.2 Partition model
+-------------------
+
+The partition has ``NUM_CHAINS`` chains, and chain ``c`` belongs to domain
+``c mod NUM_DOMAINS``. Each chain has its own length ``len[c]`` of at most
+``L``, set by the test, and at least chain 1 is shorter than ``L`` in every
+run with ``L`` above 1. Cell 0 sits next to ``scan_in_o[c]`` and cell
+``len[c] - 1`` drives ``scan_out_i[c]``. A chain is a circular buffer with a
+head index, so a shift costs one write per chain and the bypass loads of
+65,552 pulses stay fast.
+
+A domain acts on every rising edge of its ``part_clk_o[d]``. With
+``part_rst_no`` or ``sys_rst_ni`` low in the cycle before the edge, every
+cell of the domain takes its reset value. Otherwise, with ``scan_en_o`` high
+in the cycle before, the chains of the domain shift (cell 0 takes
+``scan_in_o[c]``, cell ``i`` takes cell ``i - 1``). Otherwise the cells of
+the domain capture. Domains that pulse at the same edge act together, so a
+cell always reads the values from before the edge.
+
+Every cell (c, i) of a capturing domain takes the value below, where ``n``
+is ``NUM_CHAINS``, ``in`` is the partition's 16-bit input vector and
+``TP`` is ``test_point_en_o``, all from before the edge:
+
+.. code-block:: text
+
+   v = cell(c, (i + 1) mod len[c])
+     ^ (cell(c, i) & cell((c + 1) mod n, i mod len[(c + 1) mod n]))
+     ^ in[(c + 3 * i) mod 16]
+     ^ ((c + i) mod 2)
+     ^ (TP & ((c + i) mod 5 == 0))
+
+Chain ``c + 1`` lies in the next domain whenever there are two or more, so
+every capture reads the other domain's current values. The reset value of
+cell (c, i) is 1 when ``(c + i) mod 3`` is 0 and 0 otherwise.
+
+Faults act on the captured value only, as listed below. A capture is at
+speed when the domain's previous pulse came at the ``clk_i`` edge right
+before it, so in a train the second and later pulses are at speed, and the
+first one only with a settle time of 1.
+
+.. table:: Faults of the partition model
+
+   ==================  =======================================================================
+   Fault               Captured value
+   ==================  =======================================================================
+   stuck-at 0 or 1     0 or 1 at every capture
+   slow to rise        ``cell & v`` at an at-speed capture, ``v`` otherwise
+   slow to fall        ``cell | v`` at an at-speed capture, ``v`` otherwise
+   X                   ``'x`` in the simulator, a fresh random bit in Verilator
+   ==================  =======================================================================
+
+The cells start from random values. Tests and the compression cube test read
+every cell with ``tb.partition.cells.get(c, i)``.
+
+2.3 System model
+----------------
+
+The system model drives the partition's 16 inputs with random traffic every
+cycle and clamps them to 0xF000 while ``part_iso_o`` is high (bits 15 to 12
+are active-low controls held inactive, every other input is 0). It toggles
+each ``part_clk_en_i`` bit at random. It raises grant a random or fixed
+number of cycles after it samples request high, may raise it in the cycle in
+which request falls, drops a grant that it sees unrequested, and drops grant
+a random time after request falls. On command it revokes the grant at a set
+number of cycles after granting, or holds grant high after request falls.
+
+It flags the following protocol errors of the subsystem:
+
+- a partition clock edge while isolation is low that ``part_clk_en_i`` did
+  not enable,
+- ``part_rst_no`` low while ``part_iso_o`` is low,
+- isolation rising without request and grant sampled high,
+- request rising while grant is sampled high.
+
+2.4 Reference model
+-------------------
+
+The model (``cist_lbist_ref_pkg``) holds the scan structure of the
+specification (``SI``, the partition cells and ``SO`` of every chain), the
+ring generator, the phase shifter of Appendix A, the mask, the fold and the
+MISR. It applies each LBIST load pulse by pulse and each capture train with
+the capture function and faults of section 2.2, the isolation constants as
+inputs and the first pulse at speed only for a settle time of 1. It tracks
+which bits are unknown, starting from unknown cells before the run, so it
+reports when a signature depends on an X or on the state before the run. It
+gives the final signature, the snapshots with overflow, PASS or FAIL, the
+expected STATUS and the pulse schedule of sections 5 and 6.7. The
+compression and bypass part (``cist_lbist_ref_stream``) uses the same
+classes.
+
+2.5 Port checker
+----------------
+
+``cist_lbist_top_chk`` is bound to ``cist_lbist_top`` and checks the ports
+with concurrent assertions. It takes the settle time, divider, train length,
+domain mask and mode from the APB writes and copies them at each accepted
+START. Its properties are listed below.
+
+.. table:: Port checker properties
+
+   ==========================  ======================================================================
+   Property                    Rule
+   ==========================  ======================================================================
+   a_sys_reset_outputs         one edge into ``sys_rst_ni``, request, isolation, scan and test point
+                               enables low, partition reset high
+   a_reset_no_ready            ``pready_o`` low while either reset is low
+   a_reset_stream_quiet        ``sin_ready_o`` and ``sout_valid_o`` low one edge into either reset
+   a_known_outputs             ownership outputs never unknown
+   a_gate_follows_enable       without isolation, each pulse is exactly ``part_clk_en_i``
+   a_pulse_owned               no test pulse without isolation and grant
+   a_release_clocks            every domain pulses while the partition is held in reset
+   a_train_length              every capture train has the programmed length unless a release cuts
+                               it (LBIST and bypass)
+   a_train_length_stream       no train longer than four pulses
+   a_train_domains             capture pulses on the programmed domains only (LBIST and bypass)
+   a_train_same_domains        one domain set through a train
+   a_settle                    scan enable stable for ``S`` cycles before every test pulse
+   a_shift_spacing             shift pulses at least ``D`` cycles after the last test pulse
+   a_test_point_owned          test point enable only while owned, out of reset and not releasing
+   a_test_point_after_iso      test point enable rises after isolation
+   a_scan_en_owned             scan enable only while owned, out of reset and not releasing
+   a_request_after_grant_low   request rises only after grant is sampled low
+   a_iso_rise, a_iso_fall      isolation rises with request and grant, falls with grant low and the
+                               partition out of reset
+   a_reset_isolated            partition reset only under isolation
+   a_release_bound             request low within 48 cycles of an abort, a revoke or ``rst_ni``
+   a_stream_closed             ``sin_ready_o`` low outside compression and bypass runs
+   ==========================  ======================================================================
+
+3 Tests
+=======
+
+The logic BIST top-level tests are listed below. Each runs as the check
+``lbist-<name>`` in the simulator and ``lbist-<name>-vl`` in Verilator, and
+``make lbist-tests`` runs them all.
+
+.. table:: Logic BIST top-level tests
+
+   ====================  ==================================================================================
+   Test                  Checks
+   ====================  ==================================================================================
+   ``t_lbist_signature`` signatures equal to the model's over ten settings (``L`` 1 to 20, SHIFT_DIV 0, 2
+                         and 15, ``S`` 1 to 15, ``N`` 1 to 4, every domain mask, chain masks, test points,
+                         random seeds and chain lengths), every pulse at its edge of section 6.7, pattern
+                         time measured on the ports, release after the run, STATUS, ``irq_o`` at
+                         ``a_end + 2``, and a repeated run. Also run at the smallest size
+   ``t_lbist_faults``    each fault kind in each domain fails with the model's faulty signature, a
+                         transition fault passes with a one-pulse train and ``S`` = 2, a fault in a domain
+                         left out of the capture passes
+   ``t_lbist_xcells``    masked X cells in every domain give the exact signature and PASS, an unmasked X
+                         cell gives DONE without PASS and a signature unlike the X-free one, an X cell in
+                         an uncaptured domain stays out
+   ``t_lbist_snapshots`` intervals 0 to 3, the final snapshot, overflow, pop on empty, START empties the
+                         FIFO, pops during a run give every push in order
+   ``t_lbist_registers`` reset values, unmapped and read-only addresses, partial strobes, out-of-range
+                         values, field widths, locking during a run, never-locked registers, every
+                         refused START, ignored ABORT, START with ABORT, ``irq_o``, START while the old
+                         grant is held
+   ``t_lbist_abort``     abort waiting for grant, at the grant edge and in every phase, revoke in every
+                         phase and mid-train, abort, revoke and ``rst_ni`` during a release
+   ``t_lbist_resets``    ``rst_ni`` alone mid-shift and mid-train with ``S`` = 15 and ``W`` = 16, while
+                         waiting, at the grant edge and in setup, ``sys_rst_ni`` alone mid-run, and an APB
+                         access starting in the first cycle after each reset
+   ``t_lbist_release``   every cause in every phase at ``S`` 15, ``W`` 16 and ``S`` 1, ``W`` 4, exact
+                         release timing, the worst release time (``MEASURE release_worst``)
+   ====================  ==================================================================================
+
+The smallest size (``NUM_CHAINS`` 16, ``NUM_CHANNELS`` 4, ``NUM_DOMAINS`` 1,
+``CHAIN_LEN_W`` 4, ``SNAP_DEPTH`` 2) runs ``t_lbist_signature`` as the checks
+``lbist-signature-small`` and ``lbist-signature-small-vl``.
+
+Every interrupted run (``interrupt_run`` of the environment) compares the
+pulses up to ``t0`` with the model's schedule, checks the release of section
+4.4 edge by edge (settle time without pulses, reset at ``t0 + S``, release
+clocks on every domain, request low at ``t0 + S + W``, hand-back at the
+first edge with grant low), the request fall of section 12 to the cycle, the
+final STATUS and IRQ_STATUS, and for ``rst_ni`` that the registers are back
+at their reset values.
+
+4 Corner cases
+==============
+
+The corner cases below come from the ownership handshake and are tested as
+listed.
+
+.. table:: Handshake corner cases
+
+   ========================================================  ==============================================
+   Case                                                      Test and check
+   ========================================================  ==============================================
+   abort sampled at the edge of a rising grant               ``t_lbist_abort``, "abort at the grant edge":
+                                                             no isolation, request low at ``t0``, grant
+                                                             awaited low, ABORTED
+   START while the old grant is still high after a release  ``t_lbist_registers``: PSLVERR, BUSY high,
+                                                             PART_FREE low, no request until grant low
+   system holds grant high after request falls               ``t_lbist_registers``: isolation and reset
+                                                             held until grant is sampled low, then
+                                                             PART_FREE
+   ``rst_ni`` sampled at the grant edge                      ``t_lbist_resets``, no isolation
+   revoke on the last pulse of a train                       ``t_lbist_abort``
+   first capture at speed with ``S`` = 1 and ``D`` = 1       ``t_lbist_signature``, setting 3
+   ========================================================  ==============================================
+
+5 Cover points
+==============
+
+The port checker covers a two-pulse and a four-pulse train, a release with
+reset and a revoke. The tests reach every fault kind, release cause and phase
+listed in section 3, which the test logs name run by run.
+
+6 Results
+=========
+
+The measured figures are given below, from ``make lbist-tests``.
+
+.. table:: Measured figures
+
+   ==================================================  ========  =================================
+   Figure                                              Value     Check
+   ==================================================  ========  =================================
+   worst release, abort write to request low           32        ``lbist-release-worst``
+   worst release, revoke or ``rst_ni`` to request low  31        ``lbist-release``
+   LBIST pattern at ``D`` = 1                          L+2S+N    ``lbist-signature``
+   ==================================================  ========  =================================
