@@ -333,6 +333,17 @@ module cist_lbist_regfile
 
   assign run_end = stat.end_valid;
 
+  // PASS and FAIL differ only in bit 0 of the end kind. Decoding that bit as
+  // data keeps DONE known when a simulated signature holds unknown bits.
+  localparam logic [2:0] PASS_CODE = END_PASS;
+  localparam logic [2:0] FAIL_CODE = END_FAIL;
+
+  logic compared;
+  logic failed;
+
+  assign compared = (stat.end_kind[2:1] == PASS_CODE[2:1]);
+  assign failed = (stat.end_kind[0] == FAIL_CODE[0]);
+
   assign irq_clear = do_write && (target_q == TGT_IRQ_STATUS) && apb.pwdata[IRQ_RUN_END];
 
   assign irq_status_next = run_end || (irq_status_q && !irq_clear);
@@ -358,20 +369,20 @@ module cist_lbist_regfile
         aborted_q <= 1'b0;
         revoked_q <= 1'b0;
       end else if (run_end) begin
-        unique case (stat.end_kind)
-          END_PASS: begin
-            done_q <= 1'b1;
-            pass_q <= 1'b1;
-          end
-          END_FAIL: begin
-            done_q <= 1'b1;
-            fail_q <= 1'b1;
-          end
-          END_STREAM:  done_q <= 1'b1;
-          END_ABORTED: aborted_q <= 1'b1;
-          END_REVOKED: revoked_q <= 1'b1;
-          default:     ;
-        endcase
+        if (compared) begin
+          done_q <= 1'b1;
+          pass_q <= !failed;
+          fail_q <= failed;
+        end
+        if (stat.end_kind == END_STREAM) begin
+          done_q <= 1'b1;
+        end
+        if (stat.end_kind == END_ABORTED) begin
+          aborted_q <= 1'b1;
+        end
+        if (stat.end_kind == END_REVOKED) begin
+          revoked_q <= 1'b1;
+        end
       end
       irq_status_q <= irq_status_next;
       irq_enable_q <= irq_enable_next;
