@@ -212,6 +212,9 @@ module cist_lbist_occ
     if (!sys_rst_ni) begin
       since_pulse_q <= SINCE_MAX;
       since_rise_q  <= SINCE_MAX;
+    end else if (!own.held) begin
+      since_pulse_q <= SINCE_MAX;
+      since_rise_q  <= SINCE_MAX;
     end else begin
       if (slot_q) begin
         since_pulse_q <= '0;

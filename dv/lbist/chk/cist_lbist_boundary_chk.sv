@@ -41,6 +41,17 @@ module cist_lbist_boundary_chk
   logic [        AGE_W-1:0] age_q;
   logic [        AGE_W-1:0] reset_cycles_q;
 
+  // Checks resume two cycles after the chip reset, so that no sampled value
+  // from before the reset edge reaches a property
+  logic [              1:0] out_of_reset_q;
+  logic                     checking;
+
+  always_ff @(posedge clk_i) begin
+    out_of_reset_q <= {out_of_reset_q[0], sys_rst_ni};
+  end
+
+  assign checking = sys_rst_ni && (out_of_reset_q == 2'b11);
+
   // ==========================================================================
   // Release reference
   // ==========================================================================
@@ -87,7 +98,7 @@ module cist_lbist_boundary_chk
   // ==========================================================================
 
   a_req_rise :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) $rose(
+  assert property (@(posedge clk_i) disable iff (!checking) $rose(
       part_req_o
   ) |-> !$past(
       part_gnt_i
@@ -95,11 +106,11 @@ module cist_lbist_boundary_chk
   else $error("request raised while grant was high");
 
   a_req_free :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) $rose(part_req_o) |-> !part_free)
+  assert property (@(posedge clk_i) disable iff (!checking) $rose(part_req_o) |-> !part_free)
   else $error("partition still free after the request rose");
 
   a_iso_on_grant :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) $rose(
+  assert property (@(posedge clk_i) disable iff (!checking) $rose(
       part_iso_o
   ) |-> $past(
       part_req_o && part_gnt_i && !release_now
@@ -107,11 +118,11 @@ module cist_lbist_boundary_chk
   else $error("isolation without a grant to a live request");
 
   a_iso_held :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) part_iso_o == held)
+  assert property (@(posedge clk_i) disable iff (!checking) part_iso_o == held)
   else $error("isolation and the gate select differ");
 
   a_iso_drop :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) $fell(
+  assert property (@(posedge clk_i) disable iff (!checking) $fell(
       part_iso_o
   ) |-> !$past(
       part_gnt_i
@@ -121,7 +132,7 @@ module cist_lbist_boundary_chk
   else $error("isolation dropped before grant fell");
 
   a_free_rise :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) $rose(
+  assert property (@(posedge clk_i) disable iff (!checking) $rose(
       part_free
   ) |-> !$past(
       part_gnt_i
@@ -131,15 +142,15 @@ module cist_lbist_boundary_chk
   else $error("partition free before grant was sampled low");
 
   a_owned_state :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) owned |-> part_req_o && part_iso_o)
+  assert property (@(posedge clk_i) disable iff (!checking) owned |-> part_req_o && part_iso_o)
   else $error("owned without request and isolation");
 
   a_grant_ignored :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) !part_req_o && !part_iso_o |=> !part_iso_o)
+  assert property (@(posedge clk_i) disable iff (!checking) !part_req_o && !part_iso_o |=> !part_iso_o)
   else $error("grant taken while the request was low");
 
   a_revoked_pulse :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) revoked |-> owned && !part_gnt_i && release_now)
+  assert property (@(posedge clk_i) disable iff (!checking) revoked |-> owned && !part_gnt_i && release_now)
   else $error("revoked without a grant falling while owned");
 
   // ==========================================================================
@@ -147,21 +158,21 @@ module cist_lbist_boundary_chk
   // ==========================================================================
 
   a_tpe_owned :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) test_point_en_o |-> owned && part_iso_o)
+  assert property (@(posedge clk_i) disable iff (!checking) test_point_en_o |-> owned && part_iso_o)
   else $error("test point enable while not owned");
 
   a_tpe_release :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) release_now |=> !test_point_en_o && !scan_go)
+  assert property (@(posedge clk_i) disable iff (!checking) release_now |=> !test_point_en_o && !scan_go)
   else $error("test point enable held into a release");
 
   a_tpe_late :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) $rose(
+  assert property (@(posedge clk_i) disable iff (!checking) $rose(
       owned
   ) |-> !test_point_en_o && !scan_go)
   else $error("test point enable in the grant cycle");
 
   a_scan_go_owned :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) scan_go |-> owned)
+  assert property (@(posedge clk_i) disable iff (!checking) scan_go |-> owned)
   else $error("scan enable permitted while not owned");
 
   // ==========================================================================
@@ -169,30 +180,30 @@ module cist_lbist_boundary_chk
   // ==========================================================================
 
   a_reset_pulsed :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) !part_rst_no |-> pulsed && part_iso_o)
+  assert property (@(posedge clk_i) disable iff (!checking) !part_rst_no |-> pulsed && part_iso_o)
   else $error("partition reset without a test pulse or isolation");
 
   a_reset_clocked :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) free_run == !part_rst_no)
+  assert property (@(posedge clk_i) disable iff (!checking) free_run == !part_rst_no)
   else $error("partition reset without the release clocks");
 
   a_reset_not_owned :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) !part_rst_no |-> !owned)
+  assert property (@(posedge clk_i) disable iff (!checking) !part_rst_no |-> !owned)
   else $error("partition reset while owned");
 
   a_reset_width :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) $fell(
+  assert property (@(posedge clk_i) disable iff (!checking) $fell(
       part_req_o
   ) && !part_rst_no |-> reset_cycles_q == AGE_W'(width_q))
   else $error("request fell after %0d cycles of reset", reset_cycles_q);
 
   a_release_exact :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checking)
     part_req_o && releasing_q |-> age_q <= AGE_W'(settle_q) + AGE_W'(width_q))
   else $error("request still high %0d cycles after the release started", age_q);
 
   a_release_bound :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checking)
     cause |-> ##[0:RELEASE_LIMIT] !part_req_o)
   else $error("request not low within %0d cycles of a release cause", RELEASE_LIMIT);
 
@@ -201,11 +212,7 @@ module cist_lbist_boundary_chk
   // ==========================================================================
 
   a_env_grant_rise :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) $rose(
-      part_gnt_i
-  ) |-> $past(
-      part_req_o
-  ))
+  assert property (@(posedge clk_i) disable iff (!checking) $rose(part_gnt_i) |-> $past(part_req_o))
   else $error("system raised grant without a request");
 
 endmodule

@@ -54,6 +54,17 @@ module cist_lbist_occ_chk
   logic [NUM_DOMAINS-1:0] train_pulse_q;
   logic [            2:0] train_count_q   [NUM_DOMAINS];
 
+  // Checks resume two cycles after the chip reset, so that no sampled value
+  // from before the reset edge reaches a property
+  logic [            1:0] out_of_reset_q;
+  logic                   checking;
+
+  always_ff @(posedge clk_i) begin
+    out_of_reset_q <= {out_of_reset_q[0], sys_rst_ni};
+  end
+
+  assign checking = sys_rst_ni && (out_of_reset_q == 2'b11);
+
   // ==========================================================================
   // Reference counts
   // ==========================================================================
@@ -113,36 +124,36 @@ module cist_lbist_occ_chk
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain
 
     a_gate_pulse :
-    assert property (@(negedge clk_i) disable iff (!sys_rst_ni) part_clk_o[d] == enable_seen_q[d])
+    assert property (@(negedge clk_i) disable iff (!checking) part_clk_o[d] == enable_seen_q[d])
     else $error("domain %0d: gated clock differs from its enable", d);
 
     a_gate_system :
-    assert property (@(posedge clk_i) disable iff (!sys_rst_ni) !held |-> gate_en[d] == part_clk_en_i[d])
+    assert property (@(posedge clk_i) disable iff (!checking) !held |-> gate_en[d] == part_clk_en_i[d])
     else $error("domain %0d: gate does not follow the functional enable", d);
 
     // A test pulse is a shift pulse with scan enable high, or a capture
     a_gate_test_only :
-    assert property (@(posedge clk_i) disable iff (!sys_rst_ni)
+    assert property (@(posedge clk_i) disable iff (!checking)
       test_pulse[d] |-> (shift_pulse && scan_en_o) || (capturing && !scan_en_o))
     else $error("domain %0d: pulse while owned that is neither shift nor capture", d);
 
     a_gate_free_run :
-    assert property (@(posedge clk_i) disable iff (!sys_rst_ni) held && free_run |-> gate_en[d])
+    assert property (@(posedge clk_i) disable iff (!checking) held && free_run |-> gate_en[d])
     else $error("domain %0d: release clock missing", d);
 
   end
 
   a_shift_every_domain :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) shift_pulse |-> held && (gate_en == '1))
+  assert property (@(posedge clk_i) disable iff (!checking) shift_pulse |-> held && (gate_en == '1))
   else $error("shift pulse missing on a domain");
 
   a_no_pulse_in_release :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checking)
     releasing_q && !free_run |-> !any_test_pulse)
   else $error("test pulse after the release started");
 
   a_release_stops :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) release_now |=> !any_test_pulse && !scan_en_o)
+  assert property (@(posedge clk_i) disable iff (!checking) release_now |=> !any_test_pulse && !scan_en_o)
   else $error("pulse or scan enable after the start of a release");
 
   // ==========================================================================
@@ -150,41 +161,41 @@ module cist_lbist_occ_chk
   // ==========================================================================
 
   a_grant_then_pulse :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) shift_gnt |=> shift_pulse)
+  assert property (@(posedge clk_i) disable iff (!checking) shift_gnt |=> shift_pulse)
   else $error("grant without its shift pulse");
 
   a_pulse_after_grant :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) shift_pulse |-> $past(shift_gnt))
+  assert property (@(posedge clk_i) disable iff (!checking) shift_pulse |-> $past(shift_gnt))
   else $error("shift pulse without a grant");
 
   a_grant_requested :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checking)
     shift_gnt |-> shift_req && held && !release_now)
   else $error("grant without a request, or in a release");
 
   a_shift_divider :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checking)
     shift_pulse |-> pulse_gap_q >= GAP_W'(div_m1_q) + GAP_W'(1))
   else $error("shift pulse less than the divider after the previous pulse");
 
   // Scan enable holds for the settle time before every test pulse
   a_pulse_settle :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni)
-    any_test_pulse |-> scan_gap + GAP_W'(1) >= GAP_W'(settle_q))
+  assert property (@(posedge clk_i) disable iff (!checking)
+    any_test_pulse |-> (GAP_W + 1)'(scan_gap) + 1'b1 >= (GAP_W + 1)'(settle_q))
   else $error("test pulse within the settle time of scan enable");
 
   a_scan_en_held :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) $rose(scan_en_o) |-> $past(held))
+  assert property (@(posedge clk_i) disable iff (!checking) $rose(scan_en_o) |-> $past(held))
   else $error("scan enable rose while the partition was not held");
 
   a_scan_en_first_rise :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) $rose(
+  assert property (@(posedge clk_i) disable iff (!checking) $rose(
       scan_go
   ) && !release_now |=> scan_en_o)
   else $error("scan enable not up the edge after scan_go");
 
   a_pulsed :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) any_test_pulse |-> pulsed)
+  assert property (@(posedge clk_i) disable iff (!checking) any_test_pulse |-> pulsed)
   else $error("pulse not reported to the boundary");
 
   // ==========================================================================
@@ -238,13 +249,13 @@ module cist_lbist_occ_chk
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_train
 
     a_train_length :
-    assert property (@(posedge clk_i) disable iff (!sys_rst_ni)
+    assert property (@(posedge clk_i) disable iff (!checking)
       train_open_q && !train_cut_q && scan_en_o && !scan_en_prev_q |->
         train_count_q[d] == (train_domains_q[d] ? 3'(train_m1_q) + 3'd1 : 3'd0))
     else $error("domain %0d: capture train of %0d pulses", d, train_count_q[d]);
 
     a_train_consecutive :
-    assert property (@(posedge clk_i) disable iff (!sys_rst_ni)
+    assert property (@(posedge clk_i) disable iff (!checking)
       train_open_q && test_pulse[d] && !scan_en_o |-> !train_gap_q[d] && train_domains_q[d])
     else $error("domain %0d: capture pulse after a gap, or on a domain not selected", d);
 
