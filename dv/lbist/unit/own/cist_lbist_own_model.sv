@@ -61,6 +61,7 @@ module cist_lbist_own_model
   int                             releases;
   int                             cover_hits      [CAUSE_COUNT][AT_COUNT];
   int                             ignored_causes;
+  int                             ignored_grants;
 
   bit                             exp_req;
   bit                             exp_iso;
@@ -144,6 +145,7 @@ module cist_lbist_own_model
     worst_release  = 0;
     releases       = 0;
     ignored_causes = 0;
+    ignored_grants = 0;
     grant_edge     = NEVER;
     t0             = NEVER;
     drain_from     = NEVER;
@@ -344,7 +346,11 @@ module cist_lbist_own_model
         end
       end
 
+      // A grant that the system raised as the request fell is seen here
       M_DRAIN: begin
+        if (s_gnt && !exp_iso) begin
+          ignored_grants++;
+        end
         if (n >= drain_from && !s_gnt) begin
           phase     = M_IDLE;
           exp_iso   = 1'b0;

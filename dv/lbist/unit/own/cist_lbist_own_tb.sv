@@ -563,7 +563,7 @@ module cist_lbist_own_tb #(
   endtask
 
   // ==========================================================================
-  // Section 6.7 timing of an undisturbed run, from its formulas
+  // Pattern timing of an undisturbed run, from the closed formulas
   // ==========================================================================
 
   int formula_errors = 0;
@@ -630,22 +630,23 @@ module cist_lbist_own_tb #(
                   edge_count, d, grant_seen_edge
               )) begin
             formula_errors++;
-            $error("edge %0d (g + %0d): part_clk_o[%0d] is %b against section 6.7", edge_count,
-                   edge_count - grant_seen_edge, d, part_clk[d]);
+            $error("edge %0d (g + %0d): part_clk_o[%0d] is %b against the pattern timing",
+                   edge_count, edge_count - grant_seen_edge, d, part_clk[d]);
           end
         end
         if (scan_en !== formula_scan_en(edge_count, grant_seen_edge)) begin
           formula_errors++;
-          $error("edge %0d (g + %0d): scan_en_o is %b against section 6.7", edge_count,
+          $error("edge %0d (g + %0d): scan_en_o is %b against the pattern timing", edge_count,
                  edge_count - grant_seen_edge, scan_en);
         end
         if (part_rst_n !== (edge_count < run_end_edge + settle_run)) begin
           formula_errors++;
-          $error("edge %0d: part_rst_no is %b against section 4.4", edge_count, part_rst_n);
+          $error("edge %0d: part_rst_no is %b against the release sequence", edge_count,
+                 part_rst_n);
         end
         if (part_req !== (edge_count < run_end_edge + settle_run + width_run)) begin
           formula_errors++;
-          $error("edge %0d: part_req_o is %b against section 4.4", edge_count, part_req);
+          $error("edge %0d: part_req_o is %b against the release sequence", edge_count, part_req);
         end
       end else begin
         formula_runs++;
@@ -708,11 +709,13 @@ module cist_lbist_own_tb #(
     int total;
     int missing;
     string line;
-    $display("%0d clock domains, runs %0d, of which %0d checked against the section 6.7 formulas",
-             NUM_DOMAINS, runs_started, formula_runs);
+    $display(
+        "%0d clock domains, runs %0d, of which %0d checked against the pattern timing formulas",
+        NUM_DOMAINS, runs_started, formula_runs);
     $display("releases measured %0d, worst cause to request low %0d cycles (bound 48)",
              u_model.releases, u_model.worst_release);
     $display("causes ignored by a release in progress %0d", u_model.ignored_causes);
+    $display("grant cycles ignored after the request fell %0d", u_model.ignored_grants);
     $display("cause hits by phase: END ABORT REVOKE RESET");
     missing = 0;
     for (int p = 0; p < AT_COUNT; p++) begin
@@ -733,10 +736,11 @@ module cist_lbist_own_tb #(
     end
     if (u_model.cover_hits[CAUSE_END][AT_UNLOAD] == 0) missing++;
     if (formula_runs == 0) missing++;
+    if (u_model.ignored_grants == 0) missing++;
 
     total = u_model.errors + formula_errors;
     if (missing > 0) begin
-      $error("%0d cause and phase pairs never hit", missing);
+      $error("%0d cases never hit", missing);
     end
     if (total > 0) begin
       $error("FAILED with %0d mismatches", total);
