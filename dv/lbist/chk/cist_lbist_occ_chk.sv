@@ -84,7 +84,9 @@ module cist_lbist_occ_chk
   assign any_test_pulse = (test_pulse != '0);
 
   // Edges since the last test pulse, counted in the cycle that enables the
-  // next one, and edges since scan enable last changed
+  // next one, and edges since scan enable last changed. Both restart with
+  // each ownership, because the pattern timing fixes the first pulse after
+  // the grant whatever the run before did.
   assign scan_gap       = (scan_en_o != scan_en_prev_q) ? '0 : scan_gap_q;
 
   always_ff @(posedge clk_i) begin
@@ -92,6 +94,10 @@ module cist_lbist_occ_chk
       pulse_gap_q    <= GAP_MAX;
       scan_gap_q     <= GAP_MAX;
       scan_en_prev_q <= 1'b0;
+    end else if (!held) begin
+      pulse_gap_q    <= GAP_MAX;
+      scan_gap_q     <= GAP_MAX;
+      scan_en_prev_q <= scan_en_o;
     end else begin
       if (any_test_pulse) begin
         pulse_gap_q <= GAP_W'(1);

@@ -190,6 +190,7 @@ module cist_lbist_own_tb #(
   inject_e                   second_cause;
   int                        second_target;
   bit                        no_grant;
+  bit                        tight_run;
   int                        grant_delay;
   int                        drop_delay;
   int                        reset_low;
@@ -228,7 +229,18 @@ module cist_lbist_own_tb #(
     drop_delay  = $urandom_range(0, 6);
     no_grant    = 1'b0;
 
-    roll        = $urandom_range(0, 99);
+    // Back-to-back runs with the shortest release and the slowest divider,
+    // so the first pulse of a run comes within D of the last one before
+    tight_run   = ($urandom_range(0, 9) == 0);
+    if (tight_run) begin
+      settle_run  = 1;
+      width_run   = 4;
+      div_run     = 16;
+      grant_delay = 0;
+      drop_delay  = 0;
+    end
+
+    roll = $urandom_range(0, 99);
     if (roll < 25) first_cause = INJECT_NONE;
     else if (roll < 45) first_cause = INJECT_ABORT;
     else if (roll < 63) first_cause = INJECT_REVOKE;
@@ -535,7 +547,7 @@ module cist_lbist_own_tb #(
         end else begin
           drv_run_req = 1'b0;
           if (stat.part_free && rst_n) begin
-            idle_gap = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 6);
+            idle_gap = ($urandom_range(0, 2) == 0 || tight_run) ? 0 : $urandom_range(1, 6);
             ctl      = C_IDLE;
           end
         end
