@@ -25,9 +25,9 @@ class cist_lbist_tb_tester #(
   beat_t                                                         received          [$];
   longint                                                        accept_edge       [$];
   longint                                                        take_edge         [$];
-  int                                                            pattern_first_beat[$];
 
   longint                                                        edge_count;
+  bit stop;
   int                                                            errors;
   int                                                            four_state;
   string                                                         name;
@@ -54,7 +54,7 @@ class cist_lbist_tb_tester #(
 
   function void error(string text);
     errors++;
-    $error("%s: %s", name, text);
+    tb_error($sformatf("%s: %s", name, text));
   endfunction
 
   // --------------------------------------------------------------------------
@@ -66,7 +66,6 @@ class cist_lbist_tb_tester #(
     received.delete();
     accept_edge.delete();
     take_edge.delete();
-    pattern_first_beat.delete();
   endfunction
 
   function void load(input cist_lbist_ref_pkg::stream_beat_t beats_in[$],
@@ -95,8 +94,10 @@ class cist_lbist_tb_tester #(
     int     out_gap = 0;
     bit     holding = 1'b0;
 
-    while (next < to_send.size() || received.size() < expected.size()) begin
+    stop = 1'b0;
+    while (next < to_send.size() || received.size() < to_send.size()) begin
       @(negedge vif.clk);
+      if (stop) break;
       if (edge_count - start > timeout_cycles) begin
         error($sformatf(
               "time-out after %0d cycles, %0d of %0d beats sent, %0d of %0d received",
@@ -132,6 +133,11 @@ class cist_lbist_tb_tester #(
       take_if_offered();
     end
 
+    if (stop) begin
+      vif.sin_valid  = 1'b0;
+      vif.sout_ready = 1'b0;
+      return;
+    end
     idle_watch(16);
   endtask
 
@@ -154,6 +160,28 @@ class cist_lbist_tb_tester #(
     end
     if (received.size() > extra)
       error($sformatf("%0d output beats after the last expected one", received.size() - extra));
+  endtask
+
+  // Beats offered for the given cycles with the output held not ready
+  task automatic fill(int cycles);
+    int next = accept_edge.size();
+    repeat (cycles) begin
+      @(negedge vif.clk);
+      vif.sout_ready = 1'b0;
+      vif.sin_valid  = next < to_send.size();
+      vif.sin_data   = vif.sin_valid ? to_send[next] : '0;
+      if (vif.sin_valid && vif.sin_ready === 1'b1) begin
+        accept_edge.push_back(edge_count + 1);
+        next++;
+      end
+    end
+  endtask
+
+  // Tester side idle
+  task automatic quiet();
+    @(negedge vif.clk);
+    vif.sin_valid  = 1'b0;
+    vif.sout_ready = 1'b0;
   endtask
 
   // --------------------------------------------------------------------------
@@ -265,6 +293,7 @@ class cist_lbist_tb_tester #(
   // simulator must show it as X, a two-state one shows any value.
   function int compare();
     int mismatches = 0;
+    checks++;
     if (received.size() != expected.size())
       error($sformatf("%0d output beats received, %0d expected", received.size(), expected.size()));
     foreach (received[n]) begin
