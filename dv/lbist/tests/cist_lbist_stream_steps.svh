@@ -80,9 +80,9 @@ task automatic stream_run(cist_lbist_tb_run_cfg cfg, string what, int valid_gap,
   int          errors_before;
 
   setup_run(cfg);
-  if (cfg.mode == MODE_BYPASS) model.random_run({}, {}, {}, beats_in);
-  else model.random_run(header_mask, header_train, header_dom, beats_in);
-  tb.env.tester.load(beats_in, {});
+  model.random_run(header_mask, header_train, header_dom, beats_in);
+  beats_out.delete();
+  tb.env.tester.load(beats_in, beats_out);
   tb.env.tester.set_stalls(valid_gap, ready_gap, max_gap);
   errors_before = tb.env.tester.errors;
 
