@@ -12,7 +12,7 @@ SIM_TOP       = --top
 ELAB_CHECK    = gatesyn lint --rules chip --no-latches $(foreach m,$(MACRO_MODELS),--ours $(m))
 
 # The same with the clock gate cell left as a black box
-ELAB_CHECK_GATED = gatesyn lint --rules chip --no-latches --blackbox cist_clock_gate
+ELAB_CHECK_GATED = gatesyn lint --rules chip --no-latches --blackbox cist_clock_gate $(foreach m,$(MACRO_MODELS),--ours $(m))
 
 # Full synthesis (script in tools/)
 SYNTH_RUN     = gatesyn tools/synth.tcl
