@@ -347,8 +347,8 @@ responses of the previous pattern are unloaded.
 A shift pulse is an edge of every ``part_clk_o[d]`` with ``scan_en_o`` high
 in the cycle before. Shift pulses obey three rules:
 
-1. A shift pulse comes at least ``D`` cycles after the previous pulse of any
-   kind.
+1. A shift pulse comes at least ``D`` cycles after the previous test pulse of
+   the run, shift or capture.
 2. A shift pulse comes at least ``S`` cycles after ``scan_en_o`` rose.
 3. Otherwise a shift pulse comes as early as its data allow. In LBIST mode
    that is always. In compression and bypass mode it is the edge two cycles
