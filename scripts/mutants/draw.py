@@ -48,7 +48,29 @@ UNIT_FILES = {
                         "rtl/wrapper/cist_wrapper_cdc.sv",
                         "rtl/common/cist_async_fifo.sv",
                         "rtl/common/cist_sync.sv"],
+    "lbist-own":       ["rtl/lbist/cist_lbist_occ.sv",
+                        "rtl/lbist/cist_lbist_boundary.sv"],
+    "lbist-regfile":   ["rtl/lbist/cist_lbist_regfile.sv"],
+    "lbist-ctrl":      ["rtl/lbist/cist_lbist_ctrl.sv"],
+    "lbist-decomp":    ["rtl/lbist/cist_lbist_decomp.sv"],
+    "lbist-resp":      ["rtl/lbist/cist_lbist_resp.sv"],
+    "lbist-stream":    ["rtl/lbist/cist_lbist_stream.sv"],
 }
+
+# Test of each unit where it is not the unit's own name. The subsystem's
+# units other than the partition domain are run by its top-level suite.
+UNIT_TEST = {
+    "lbist-own":     "unit-lbist-own",
+    "lbist-regfile": "lbist-top",
+    "lbist-ctrl":    "lbist-top",
+    "lbist-decomp":  "lbist-top",
+    "lbist-resp":    "lbist-top",
+    "lbist-stream":  "lbist-top",
+}
+
+# The logic BIST subsystem is drawn on its own, so the manager's draws keep
+# their units
+SUBSYSTEM_UNITS = [unit for unit in UNIT_FILES if unit.startswith("lbist-")]
 
 TABLE        = "dv/mutants/mutants.tsv"
 FIRST_SEED   = "cist mutant draw 1"
@@ -289,9 +311,12 @@ def main():
     args = parser.parse_args()
 
     every_file = [path for paths in UNIT_FILES.values() for path in paths]
+    link_dirs = ["rtl/if", "rtl/lbist/if"]
     flags = one_bit_names(every_file + sorted(
-        os.path.join("rtl/if", name) for name in os.listdir("rtl/if")))
-    units = args.units or [unit for unit in UNIT_FILES if unit != "unit-wrapper"]
+        os.path.join(folder, name) for folder in link_dirs
+        for name in os.listdir(folder)))
+    units = args.units or [unit for unit in UNIT_FILES
+                           if unit != "unit-wrapper" and unit not in SUBSYSTEM_UNITS]
     pool = {}
     for unit, paths in UNIT_FILES.items():
         if unit not in units:
@@ -344,7 +369,7 @@ def main():
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
     for offset, row in enumerate(drawn):
         row["id"] = f"m{next_id + offset:02d}"
-        row["test"] = row["unit"]
+        row["test"] = UNIT_TEST.get(row["unit"], row["unit"])
         row["unit"] = row["unit"].removeprefix("unit-")
         row["line"] = str(row["line"])
         row["note"] = "-"

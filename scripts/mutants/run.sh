@@ -38,6 +38,8 @@ bench() {
     unit-lib-fetch)  echo "dv/unit/lib_fetch/cist_lib_fetch_tb.f cist_lib_fetch_tb" ;;
     unit-ring-head)  echo "dv/unit/lib_fetch/cist_lib_fetch_tb.f cist_ring_head_tb" ;;
     unit-wrapper)    echo "dv/unit/wrapper/files.f cist_wrapper_tb" ;;
+    unit-lbist-own)  echo "dv/lbist/unit/own/own.f cist_lbist_own_tb" ;;
+    lbist-top)       echo "dv/lbist/mutant.f cist_lbist_top" ;;
     *)               return 1 ;;
   esac
 }
