@@ -125,8 +125,10 @@ module cist_lbist_ctrl
   assign is_unload  = (loads_done_q == LOADS_W'(cfg.pattern_count));
   assign running    = (state_q == ST_SETUP) || (state_q == ST_LOAD);
 
-  // Nothing moves on in the cycle that ends the ownership
-  assign stop       = cfg.abort || own.revoked || own.release_now || !own.owned;
+  // Requests and takes stop on an abort or without the partition. A revoke
+  // is left to the clock controller, which drops the grant itself, so that
+  // the grant input reaches no stream handshake through this unit.
+  assign stop       = cfg.abort || !own.owned;
 
   // Shift requests and beat takes
   always_comb begin
@@ -423,6 +425,6 @@ module cist_lbist_ctrl
   logic unused_inputs;
   assign unused_inputs = ^{cfg.shift_div_m1, cfg.settle, cfg.reset_width, cfg.test_point_en,
                            cfg.prpg_seed, cfg.misr_seed, cfg.chain_mask, own.scan_go,
-                           beat.out_idle};
+                           own.release_now, beat.out_idle};
 
 endmodule
