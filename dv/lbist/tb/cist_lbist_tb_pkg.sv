@@ -433,6 +433,7 @@ package cist_lbist_tb_pkg;
     cist_lbist_tb_sys_cfg                                          system;
     cist_lbist_tb_rng                                              rng;
     longint                                                        start_edge;
+    longint                                                        grant_edge;
     longint                                                        release_worst;
 
     function new(virtual cist_lbist_tb_if vif,
@@ -572,8 +573,6 @@ package cist_lbist_tb_pkg;
                expected
                ));
     endfunction
-
-    longint grant_edge;
 
     // Pulses, scan enable, isolation and test points of a whole LBIST run
     // against the model; returns the edge of the last shift pulse
