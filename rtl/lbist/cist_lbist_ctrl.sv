@@ -130,7 +130,9 @@ module cist_lbist_ctrl
   // the grant input reaches no stream handshake through this unit.
   assign stop       = cfg.abort || !own.owned;
 
-  // Shift requests and beat takes
+  // Shift requests and beat takes. In LBIST the request also stays up through
+  // every capture, because at a settle time and divider of one the first
+  // grant of the next load falls in the last cycle of the capture.
   always_comb begin
     shift_req = 1'b0;
     take      = 1'b0;
@@ -421,7 +423,7 @@ module cist_lbist_ctrl
   assign stat.end_valid  = end_valid_q;
   assign stat.end_kind   = end_kind_q;
 
-  // Configuration read by other units only
+  // Settings and link signals that only the other units act on
   logic unused_inputs;
   assign unused_inputs = ^{cfg.shift_div_m1, cfg.settle, cfg.reset_width, cfg.test_point_en,
                            cfg.prpg_seed, cfg.misr_seed, cfg.chain_mask, own.scan_go,
