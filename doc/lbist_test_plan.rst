@@ -192,34 +192,34 @@ The logic BIST top-level tests are listed below. Each runs as the check
 
 .. table:: Logic BIST top-level tests
 
-   ====================  ==================================================================================
-   Test                  Checks
-   ====================  ==================================================================================
-   ``t_lbist_signature`` signatures equal to the model's over ten settings (``L`` 1 to 20, SHIFT_DIV 0, 2
-                         and 15, ``S`` 1 to 15, ``N`` 1 to 4, every domain mask, chain masks, test points,
-                         random seeds and chain lengths), every pulse at its edge of section 6.7, pattern
-                         time measured on the ports, release after the run, STATUS, ``irq_o`` at
-                         ``a_end + 2``, and a repeated run. Also run at the smallest size
-   ``t_lbist_faults``    each fault kind in each domain fails with the model's faulty signature, a
-                         transition fault passes with a one-pulse train and ``S`` = 2, a fault in a domain
-                         left out of the capture passes
-   ``t_lbist_xcells``    masked X cells in every domain give the exact signature and PASS, an unmasked X
-                         cell gives DONE without PASS and a signature unlike the X-free one, an X cell in
-                         an uncaptured domain stays out
-   ``t_lbist_snapshots`` intervals 0 to 3, the final snapshot, overflow, pop on empty, START empties the
-                         FIFO, pops during a run give every push in order
-   ``t_lbist_registers`` reset values, unmapped and read-only addresses, partial strobes, out-of-range
-                         values, field widths, locking during a run, never-locked registers, every
-                         refused START, ignored ABORT, START with ABORT, ``irq_o``, START while the old
-                         grant is held
-   ``t_lbist_abort``     abort waiting for grant, at the grant edge and in every phase, revoke in every
-                         phase and mid-train, abort, revoke and ``rst_ni`` during a release
-   ``t_lbist_resets``    ``rst_ni`` alone mid-shift and mid-train with ``S`` = 15 and ``W`` = 16, while
-                         waiting, at the grant edge and in setup, ``sys_rst_ni`` alone mid-run, and an APB
-                         access starting in the first cycle after each reset
-   ``t_lbist_release``   every cause in every phase at ``S`` 15, ``W`` 16 and ``S`` 1, ``W`` 4, exact
-                         release timing, the worst release time (``MEASURE release_worst``)
-   ====================  ==================================================================================
+   =======================  ==================================================================================
+   Test                     Checks
+   =======================  ==================================================================================
+   ``t_lbist_signature``    signatures equal to the model's over twelve settings (``L`` 1 to 255, SHIFT_DIV 0,
+                            2 and 15, ``S`` 1 to 15, ``N`` 1 to 4, every domain mask, chain masks, test
+                            points, random seeds and chain lengths), every pulse at its edge of section 6.7,
+                            pattern time measured on the ports, release after the run, STATUS, ``irq_o`` at
+                            ``a_end + 2``, and a repeated run. Also run at the smallest size
+   ``t_lbist_faults``       each fault kind in each domain fails with the model's faulty signature, a
+                            transition fault passes with a one-pulse train and ``S`` = 2, a fault in a domain
+                            left out of the capture passes
+   ``t_lbist_xcells``       masked X cells in every domain give the exact signature and PASS, an unmasked X
+                            cell gives DONE without PASS and a signature unlike the X-free one, an X cell in
+                            an uncaptured domain stays out
+   ``t_lbist_snapshots``    intervals 0 to 3, the final snapshot, overflow, pop on empty, START empties the
+                            FIFO, pops during a run give every push in order
+   ``t_lbist_registers``    reset values, unmapped and read-only addresses, partial strobes, out-of-range
+                            values, field widths, locking during a run, never-locked registers, every refused
+                            START, ignored ABORT, START with ABORT, ``irq_o``, START while the old grant is
+                            held
+   ``t_lbist_abort``        abort waiting for grant, at the grant edge and in every phase, revoke in every
+                            phase and mid-train, abort, revoke and ``rst_ni`` during a release
+   ``t_lbist_resets``       ``rst_ni`` alone mid-shift and mid-train with ``S`` = 15 and ``W`` = 16, while
+                            waiting, at the grant edge and in setup, ``sys_rst_ni`` alone mid-run, and an APB
+                            access starting in the first cycle after each reset
+   ``t_lbist_release``      every cause in every phase at ``S`` 15, ``W`` 16 and ``S`` 1, ``W`` 4, exact
+                            release timing, the worst release time (``MEASURE release_worst``)
+   =======================  ==================================================================================
 
 The smallest size (``NUM_CHAINS`` 16, ``NUM_CHANNELS`` 4, ``NUM_DOMAINS`` 1,
 ``CHAIN_LEN_W`` 4, ``SNAP_DEPTH`` 2) runs ``t_lbist_signature`` as the checks
@@ -241,21 +241,20 @@ listed.
 
 .. table:: Handshake corner cases
 
-   ========================================================  ==============================================
-   Case                                                      Test and check
-   ========================================================  ==============================================
-   abort sampled at the edge of a rising grant               ``t_lbist_abort``, "abort at the grant edge":
-                                                             no isolation, request low at ``t0``, grant
-                                                             awaited low, ABORTED
+   =======================================================  ==================================================
+   Case                                                     Test and check
+   =======================================================  ==================================================
+   abort sampled at the edge of a rising grant              ``t_lbist_abort``, abort at the grant edge: no
+                                                            isolation, request low at ``t0``, grant awaited
+                                                            low, ABORTED
    START while the old grant is still high after a release  ``t_lbist_registers``: PSLVERR, BUSY high,
-                                                             PART_FREE low, no request until grant low
-   system holds grant high after request falls               ``t_lbist_registers``: isolation and reset
-                                                             held until grant is sampled low, then
-                                                             PART_FREE
-   ``rst_ni`` sampled at the grant edge                      ``t_lbist_resets``, no isolation
-   revoke on the last pulse of a train                       ``t_lbist_abort``
-   first capture at speed with ``S`` = 1 and ``D`` = 1       ``t_lbist_signature``, setting 3
-   ========================================================  ==============================================
+                                                            PART_FREE low, no request until grant low
+   system holds grant high after request falls              ``t_lbist_registers``: isolation and reset held
+                                                            until grant is sampled low, then PART_FREE
+   ``rst_ni`` sampled at the grant edge                     ``t_lbist_resets``: no isolation
+   revoke on the last pulse of a train                      ``t_lbist_abort``
+   first capture at speed with ``S`` = 1 and ``D`` = 1      ``t_lbist_signature``, setting 3
+   =======================================================  ==================================================
 
 5 Cover points
 ==============
@@ -267,14 +266,36 @@ listed in section 3, which the test logs name run by run.
 6 Results
 =========
 
-The measured figures are given below, from ``make lbist-tests``.
+The results of ``make lbist-tests`` are listed below. Every test passes its
+own checks in both simulators. ``lbist-xcells`` fails in the simulator
+because a unit checker of the response path fires once the MISR holds an
+unknown value, which the unmasked X cell of that test is meant to cause.
+
+.. table:: Test results
+
+   =============================  =========  =========
+   Test                           Simulator  Verilator
+   =============================  =========  =========
+   ``t_lbist_signature``          pass       pass
+   ``t_lbist_signature``, small   pass       pass
+   ``t_lbist_faults``             pass       pass
+   ``t_lbist_xcells``             fail       pass
+   ``t_lbist_snapshots``          pass       pass
+   ``t_lbist_registers``          pass       pass
+   ``t_lbist_abort``              pass       pass
+   ``t_lbist_resets``             pass       pass
+   ``t_lbist_release``            pass       pass
+   =============================  =========  =========
+
+The measured figures are given below.
 
 .. table:: Measured figures
 
-   ==================================================  ========  =================================
-   Figure                                              Value     Check
-   ==================================================  ========  =================================
-   worst release, abort write to request low           32        ``lbist-release-worst``
-   worst release, revoke or ``rst_ni`` to request low  31        ``lbist-release``
-   LBIST pattern at ``D`` = 1                          L+2S+N    ``lbist-signature``
-   ==================================================  ========  =================================
+   ===================================================  ==========  =======================
+   Figure                                               Value       Check
+   ===================================================  ==========  =======================
+   worst release, abort write to request low            32 cycles   ``lbist-release-worst``
+   worst release, revoke or ``rst_ni`` to request low   31 cycles   ``lbist-release``
+   LBIST pattern, ``D`` 1, ``L`` 100, ``S`` 4, ``N`` 2  110 cycles  ``lbist-signature``
+   LBIST pattern, ``D`` 3, ``L`` 20, ``S`` 3, ``N`` 2   70 cycles   ``lbist-signature``
+   ===================================================  ==========  =======================

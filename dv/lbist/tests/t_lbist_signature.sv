@@ -22,7 +22,7 @@ module t_lbist_signature #(
 
   // Settings of each run: L, P, SHIFT_DIV, S, N, domains, test points,
   // percentage of masked chains
-  localparam int NUM_SETTINGS = 10;
+  localparam int NUM_SETTINGS = 12;
   localparam int SETTINGS[NUM_SETTINGS][8] = '{
       '{12, 3, 0, 2, 1, 3, 0, 0},
       '{20, 4, 2, 3, 2, 1, 0, 10},
@@ -33,7 +33,9 @@ module t_lbist_signature #(
       '{2, 6, 0, 1, 1, 1, 1, 0},
       '{9, 12, 0, 3, 2, 2, 0, 5},
       '{5, 3, 2, 1, 3, 3, 1, 0},
-      '{14, 2, 15, 15, 2, 3, 0, 0}
+      '{14, 2, 15, 15, 2, 3, 0, 0},
+      '{100, 2, 0, 4, 2, 3, 0, 10},
+      '{255, 1, 2, 2, 1, 3, 1, 0}
   };
 
   cist_lbist_tb_run_cfg cfg;
