@@ -46,11 +46,11 @@ module cist_lbist_decomp_chk
 
   a_scan_in_on_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !run_start && !shift_pulse |=> (scan_in_o == scan_in_prev_q))
+    !run_start && !shift_pulse |=> (scan_in_o === scan_in_prev_q))
   else $error("%m: scan-in registers moved without a shift pulse");
 
   a_scan_in_cleared :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) run_start |=> scan_in_o == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) run_start |=> scan_in_o === '0)
   else $error("%m: scan-in registers not cleared at the start");
 
   // ==========================================================================
@@ -65,22 +65,22 @@ module cist_lbist_decomp_chk
 
   a_ring_seed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    run_start && (mode == MODE_LBIST) |=> ring_q == seed_q)
+    run_start && (mode == MODE_LBIST) |=> ring_q === seed_q)
   else $error("%m: ring generator not loaded from the seed");
 
   a_ring_header_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !run_start && header_step |=> ring_q == '0)
+    !run_start && header_step |=> ring_q === '0)
   else $error("%m: header beat left the ring generator set");
 
   a_ring_steps :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !run_start && !header_step && !init_step && !shift_pulse |=> (ring_q == ring_prev_q))
+    !run_start && !header_step && !init_step && !shift_pulse |=> (ring_q === ring_prev_q))
   else $error("%m: ring generator moved without a beat or a pulse");
 
   a_ring_bypass_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (mode == MODE_BYPASS) && !run_start |=> (ring_q == ring_prev_q))
+    (mode == MODE_BYPASS) && !run_start |=> (ring_q === ring_prev_q))
   else $error("%m: ring generator moved in bypass mode");
 
   // A stream-mode pulse without its beat would shift in stale channel data

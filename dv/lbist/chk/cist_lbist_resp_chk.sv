@@ -67,7 +67,7 @@ module cist_lbist_resp_chk
 
   a_zero_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    step_valid && (step_kind != BEAT_SHIFT) |=> (out_data == '0))
+    step_valid && (step_kind != BEAT_SHIFT) |=> (out_data === '0))
   else $error("%m: header or initialisation beat gave a non-zero output");
 
   // ==========================================================================
@@ -85,12 +85,12 @@ module cist_lbist_resp_chk
   end
 
   a_misr_seed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) run_start |=> signature == seed_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) run_start |=> signature === seed_q)
   else $error("%m: MISR not loaded from the seed");
 
   a_misr_on_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !run_start && !(shift_pulse && misr_en) |=> (signature == signature_prev_q))
+    !run_start && !(shift_pulse && misr_en) |=> (signature === signature_prev_q))
   else $error("%m: MISR stepped outside a compacting shift pulse");
 
   a_misr_lbist_only :
@@ -100,16 +100,16 @@ module cist_lbist_resp_chk
 
   a_scan_out_on_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !run_start && !shift_pulse |=> (chain_out == chain_out_prev_q))
+    !run_start && !shift_pulse |=> (chain_out === chain_out_prev_q))
   else $error("%m: scan-out registers moved without a shift pulse");
 
   a_scan_out_cleared :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) run_start |=> chain_out == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) run_start |=> chain_out === '0)
   else $error("%m: scan-out registers not cleared at the start");
 
   a_header_on_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !run_start && !(step_valid && step_kind == BEAT_HEADER) |=> (header_q == header_prev_q))
+    !run_start && !(step_valid && step_kind == BEAT_HEADER) |=> (header_q === header_prev_q))
   else $error("%m: header changed without a header beat");
 
   // ==========================================================================
@@ -141,7 +141,7 @@ module cist_lbist_resp_chk
   else $error("%m: snapshot overflow cleared outside a start");
 
   a_snap_head_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) snap_count == '0 |-> snap_head == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snap_count == '0 |-> snap_head === '0)
   else $error("%m: empty snapshot FIFO reads non-zero");
 
 endmodule

@@ -97,12 +97,12 @@ module cist_lbist_stream_chk
 
   a_accept_loads :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    in_accept && !flushing |=> held_q && (held_data_q == sin_data_q))
+    in_accept && !flushing |=> held_q && (held_data_q === sin_data_q))
   else $error("%m: accepted beat not held");
 
   a_held_waits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    held_q && !take && !flushing |=> held_q && (held_data_q == held_data_prev_q))
+    held_q && !take && !flushing |=> held_q && (held_data_q === held_data_prev_q))
   else $error("%m: held beat lost or changed");
 
   a_take_of_held :
@@ -115,7 +115,7 @@ module cist_lbist_stream_chk
 
   a_step_follows_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    held_q && take && !flushing |=> step_valid && (step_data == held_data_prev_q))
+    held_q && take && !flushing |=> step_valid && (step_data === held_data_prev_q))
   else $error("%m: taken beat missing from the step stage");
 
   a_step_from_take :
@@ -173,7 +173,7 @@ module cist_lbist_stream_chk
     end else begin
       if (out_accept) begin
         a_out_order :
-        assert (shadow.size() != 0 && sout_data_o == shadow[0])
+        assert (shadow.size() != 0 && sout_data_o === shadow[0])
         else $error("%m: output beat out of order");
         if (shadow.size() != 0) begin
           void'(shadow.pop_front());
