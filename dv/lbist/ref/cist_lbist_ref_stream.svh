@@ -34,8 +34,9 @@ endfunction
 // Output beat prediction
 // ----------------------------------------------------------------------------
 // The scan structure is the run model's: the same cells, capture function
-// and faults. SI and SO are kept here with a known flag per SO, and an output
-// bit that depends on an unknown unmasked SO is predicted as X.
+// and faults. SI and SO are kept here, each with a known flag, and an output
+// bit that depends on an unknown unmasked SO is flagged unknown in known_out
+// (and X in its value where the simulator has four states).
 class cist_lbist_ref_stream;
 
   cist_lbist_ref_cfg cfg;
@@ -44,8 +45,12 @@ class cist_lbist_ref_stream;
   int                group;
 
   logic              scan_in        [];
+  bit                scan_in_k      [];
   logic              scan_out       [];
   bit                scan_out_k     [];
+
+  // Known bits of every predicted output beat
+  stream_beat_t      known_out      [$ ];
 
   // Header contents of every pattern, as decoded
   chain_vec_t        header_mask    [$ ];
@@ -61,6 +66,7 @@ class cist_lbist_ref_stream;
     header_beats = stream_header_beats(cfg.num_chains, cfg.num_channels, cfg.num_domains);
     group        = cfg.num_chains / cfg.num_channels;
     scan_in      = new[cfg.num_chains];
+    scan_in_k    = new[cfg.num_chains];
     scan_out     = new[cfg.num_chains];
     scan_out_k   = new[cfg.num_chains];
   endfunction
@@ -133,8 +139,9 @@ class cist_lbist_ref_stream;
   // Shift pulse and capture
   // --------------------------------------------------------------------------
   // Boundary registers, chains and stimulus move together, each from the
-  // values held before the pulse
-  function void shift(logic stimulus[]);
+  // values held before the pulse. The cells take a known flag from the value
+  // alone, so cell 0 is marked again from SI's own flag.
+  function void shift(logic stimulus[], bit stimulus_k[]);
     logic [MAX_CHAINS-1:0] chain_in;
     chain_in = '0;
     for (int c = 0; c < cfg.num_chains; c++) chain_in[c] = scan_in[c];
@@ -143,7 +150,12 @@ class cist_lbist_ref_stream;
       scan_out_k[c] = cells.scan_out_known(c);
     end
     cells.shift(cfg.all_domains(), chain_in);
-    foreach (stimulus[c]) scan_in[c] = stimulus[c];
+    for (int c = 0; c < cfg.num_chains; c++)
+    if (!scan_in_k[c]) cells.known[cells.slot(c, 0)] = 1'b0;
+    foreach (stimulus[c]) begin
+      scan_in[c]   = stimulus[c];
+      scan_in_k[c] = stimulus_k[c];
+    end
     shift_pulses++;
   endfunction
 
@@ -166,6 +178,7 @@ class cist_lbist_ref_stream;
   // --------------------------------------------------------------------------
   function void predict(stream_beat_t beats_in[$], ref stream_beat_t beats_out[$]);
     beats_out.delete();
+    known_out.delete();
     header_mask.delete();
     header_train.delete();
     header_domains.delete();
@@ -173,6 +186,7 @@ class cist_lbist_ref_stream;
     capture_pulses = 0;
     foreach (scan_in[c]) begin
       scan_in[c]    = 1'b0;
+      scan_in_k[c]  = 1'b1;
       scan_out[c]   = 1'b0;
       scan_out_k[c] = 1'b1;
     end
@@ -188,14 +202,17 @@ class cist_lbist_ref_stream;
     int                  position;
     logic         [63:0] ring;
     logic                stimulus    [];
+    bit                  stimulus_k  [];
     stream_beat_t        header      [];
     stream_beat_t        out;
+    stream_beat_t        out_k;
     chain_vec_t          mask;
     int                  train;
     domain_vec_t         domains;
 
     per_pattern = beats_per_pattern();
     stimulus    = new[cfg.num_chains];
+    stimulus_k  = new[cfg.num_chains];
     header      = new[header_beats];
     ring        = '0;
     mask        = '0;
@@ -217,6 +234,7 @@ class cist_lbist_ref_stream;
           header_domains.push_back(domains);
         end
         beats_out.push_back('0);
+        known_out.push_back('1);
         continue;
       end
 
@@ -224,17 +242,24 @@ class cist_lbist_ref_stream;
       if (position < header_beats + cfg.init_beats) begin
         ring = ring_step(ring, stream_injection(beats_in[n], cfg.num_channels));
         beats_out.push_back('0);
+        known_out.push_back('1);
         continue;
       end
 
       // Shift beat
-      out = '0;
+      out   = '0;
+      out_k = '1;
       for (int c = 0; c < cfg.num_chains; c++) begin
-        if (!mask[c]) out[c%cfg.num_channels] ^= observed(c);
-        stimulus[c] = phase_shift(ring, c);
+        if (!mask[c]) begin
+          out[c%cfg.num_channels] ^= observed(c);
+          if (!scan_out_k[c]) out_k[c%cfg.num_channels] = 1'b0;
+        end
+        stimulus[c]   = phase_shift(ring, c);
+        stimulus_k[c] = 1'b1;
       end
       beats_out.push_back(out);
-      shift(stimulus);
+      known_out.push_back(out_k);
+      shift(stimulus, stimulus_k);
       ring = ring_step(ring, stream_injection(beats_in[n], cfg.num_channels));
 
       if (position == per_pattern - 1 && pattern < cfg.patterns) capture(train, domains);
@@ -248,10 +273,13 @@ class cist_lbist_ref_stream;
     int           position;
     int           last;
     logic         stimulus    [];
+    bit           stimulus_k  [];
     stream_beat_t out;
+    stream_beat_t out_k;
 
     per_pattern = beats_per_pattern();
     stimulus    = new[cfg.num_chains];
+    stimulus_k  = new[cfg.num_chains];
     last        = (group - 1) * cfg.num_channels;
 
     for (int n = 0; n < beats_in.size(); n++) begin
@@ -259,11 +287,23 @@ class cist_lbist_ref_stream;
       position = n % per_pattern;
 
       out = '0;
-      for (int k = 0; k < cfg.num_channels; k++) out[k] = observed(k + last);
-      for (int c = 0; c < cfg.num_chains; c++)
-      stimulus[c] = (c < cfg.num_channels) ? beats_in[n][c] : observed(c - cfg.num_channels);
+      out_k = '1;
+      for (int k = 0; k < cfg.num_channels; k++) begin
+        out[k]   = observed(k + last);
+        out_k[k] = scan_out_k[k+last];
+      end
+      for (int c = 0; c < cfg.num_chains; c++) begin
+        if (c < cfg.num_channels) begin
+          stimulus[c]   = beats_in[n][c];
+          stimulus_k[c] = 1'b1;
+        end else begin
+          stimulus[c]   = observed(c - cfg.num_channels);
+          stimulus_k[c] = scan_out_k[c-cfg.num_channels];
+        end
+      end
       beats_out.push_back(out);
-      shift(stimulus);
+      known_out.push_back(out_k);
+      shift(stimulus, stimulus_k);
 
       if (position == per_pattern - 1 && pattern < cfg.patterns) capture(cfg.train, cfg.domains);
     end

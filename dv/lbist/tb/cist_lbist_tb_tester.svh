@@ -7,32 +7,34 @@ class cist_lbist_tb_tester #(
 );
 
   typedef logic [NUM_CHANNELS-1:0] beat_t;
+  typedef virtual cist_lbist_tb_stream_if #(.NUM_CHANNELS(NUM_CHANNELS)) stream_vif_t;
 
-  virtual cist_lbist_tb_stream_if #(.NUM_CHANNELS(NUM_CHANNELS)) vif;
+  stream_vif_t vif;
 
   // --------------------------------------------------------------------------
   // Flow control settings
   // --------------------------------------------------------------------------
-  int                                                            valid_gap_percent;
-  int                                                            ready_gap_percent;
-  int                                                            max_gap;
+  int          valid_gap_percent;
+  int          ready_gap_percent;
+  int          max_gap;
 
   // --------------------------------------------------------------------------
   // Beats and results
   // --------------------------------------------------------------------------
-  beat_t                                                         to_send           [$];
-  beat_t                                                         expected          [$];
-  beat_t                                                         received          [$];
-  longint                                                        accept_edge       [$];
-  longint                                                        take_edge         [$];
+  beat_t       to_send           [$];
+  beat_t       expected          [$];
+  beat_t       expected_known    [$];
+  beat_t       received          [$];
+  longint      accept_edge       [$];
+  longint      take_edge         [$];
 
-  longint                                                        edge_count;
-  bit stop;
-  int                                                            errors;
-  int                                                            four_state;
-  string                                                         name;
+  longint      edge_count;
+  bit          stop;
+  int          errors;
+  int          four_state;
+  string       name;
 
-  function new(virtual cist_lbist_tb_stream_if #(.NUM_CHANNELS(NUM_CHANNELS)) vif);
+  function new(stream_vif_t vif);
     logic probe = 1'bx;
     this.vif = vif;
     name = "tester";
@@ -63,6 +65,7 @@ class cist_lbist_tb_tester #(
   function void clear();
     to_send.delete();
     expected.delete();
+    expected_known.delete();
     received.delete();
     accept_edge.delete();
     take_edge.delete();
@@ -289,8 +292,8 @@ class cist_lbist_tb_tester #(
   // --------------------------------------------------------------------------
   // Comparison with the prediction
   // --------------------------------------------------------------------------
-  // An X in the prediction is a cell the model cannot know. A four-state
-  // simulator must show it as X, a two-state one shows any value.
+  // An unknown bit of the prediction comes from a cell the model cannot know.
+  // A four-state simulator must show it as X, a two-state one any value.
   function int compare();
     int mismatches = 0;
     checks++;
@@ -300,7 +303,8 @@ class cist_lbist_tb_tester #(
       if (n >= expected.size()) break;
       for (int k = 0; k < NUM_CHANNELS; k++) begin
         bit bad;
-        if (expected[n][k] === 1'bx) bad = four_state && (received[n][k] !== 1'bx);
+        if (n < expected_known.size() && !expected_known[n][k])
+          bad = four_state && (received[n][k] !== 1'bx);
         else bad = (received[n][k] !== expected[n][k]);
         if (bad) begin
           mismatches++;

@@ -4,11 +4,11 @@
 // Included inside a test module that names its harness 'tb'.
 
 cist_lbist_ref_stream model;
-stream_beat_t         beats_in    [$];
-stream_beat_t         beats_out   [$];
-chain_vec_t           header_mask [$];
-int                   header_train[$];
-domain_vec_t          header_dom  [$];
+stream_beat_t beats_in[$];
+stream_beat_t beats_out[$];
+chain_vec_t header_mask[$];
+int header_train[$];
+domain_vec_t header_dom[$];
 
 localparam logic [31:0] STATUS_DONE = (32'h1 << ST_DONE) | (32'h1 << ST_PART_FREE);
 
@@ -16,7 +16,7 @@ localparam logic [31:0] STATUS_DONE = (32'h1 << ST_DONE) | (32'h1 << ST_PART_FRE
 // Settings
 // ----------------------------------------------------------------------------
 function automatic cist_lbist_tb_run_cfg stream_cfg(mode_e mode, int chain_len, int patterns,
-                                                   int init_beats, int settle);
+                                                    int init_beats, int settle);
   cist_lbist_tb_run_cfg cfg;
   cfg             = tb.env.new_cfg();
   cfg.mode        = mode;
@@ -55,8 +55,12 @@ task automatic predict_at_grant(cist_lbist_tb_run_cfg cfg);
   while (tb.part_iso !== 1'b1) @(negedge tb.clk);
   model.cells.copy_from(tb.partition.cells);
   model.predict(beats_in, beats_out);
-  tb.env.tester.expected = {};
-  foreach (beats_out[n]) tb.env.tester.expected.push_back(beats_out[n][NUM_CHANNELS-1:0]);
+  tb.env.tester.expected.delete();
+  tb.env.tester.expected_known.delete();
+  foreach (beats_out[n]) begin
+    tb.env.tester.expected.push_back(beats_out[n][NUM_CHANNELS-1:0]);
+    tb.env.tester.expected_known.push_back(model.known_out[n][NUM_CHANNELS-1:0]);
+  end
 endtask
 
 task automatic setup_run(cist_lbist_tb_run_cfg cfg);
@@ -69,7 +73,7 @@ endtask
 function automatic longint run_timeout(cist_lbist_tb_run_cfg cfg, int stall_percent, int max_gap);
   longint beats;
   beats = model.beats_per_run();
-  return beats * (1 + (stall_percent * max_gap) / 25) + (cfg.patterns + 1) * 100 + 2000;
+  return beats + beats * stall_percent * (max_gap + 1) / 25 + (cfg.patterns + 1) * 100 + 2000;
 endfunction
 
 // Program, start, stream every beat with the given stalls, wait for the end
@@ -89,7 +93,7 @@ task automatic stream_run(cist_lbist_tb_run_cfg cfg, string what, int valid_gap,
   tb.env.start();
   fork
     predict_at_grant(cfg);
-    tb.env.tester.run(run_timeout(cfg, valid_gap > ready_gap ? valid_gap : ready_gap, max_gap));
+    tb.env.tester.run(run_timeout(cfg, valid_gap + ready_gap, max_gap));
   join
   tb.env.wait_idle(status);
 

@@ -37,8 +37,10 @@ module t_byp_long #(
     stream_run(cfg, "longest bypass", 5, 5, 2);
     pulses = tb.partition.shift_pulses - pulses;
     tb_check(pulses == 2 * model.beats_per_pattern(), $sformatf(
-             "%0d shift pulses reached the partition, expected %0d", pulses,
-             2 * model.beats_per_pattern()));
+             "%0d shift pulses reached the partition, expected %0d",
+             pulses,
+             2 * model.beats_per_pattern()
+             ));
     $display("L %0d: %0d pulses per load, %0d shift pulses in all", cfg.chain_len,
              model.beats_per_pattern(), pulses);
     tb_finish();

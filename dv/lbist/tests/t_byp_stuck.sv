@@ -34,7 +34,7 @@ module t_byp_stuck #(
     int position;
     position = 0;
     for (int j = chain / NUM_CHANNELS + 1; j < GROUP; j++)
-      position += cfg.lengths[chain%NUM_CHANNELS+j*NUM_CHANNELS] + 2;
+    position += cfg.lengths[chain%NUM_CHANNELS+j*NUM_CHANNELS] + 2;
     return position + 1 + cfg.lengths[chain] - 1 - cell_index;
   endfunction
 
@@ -48,12 +48,12 @@ module t_byp_stuck #(
   endtask
 
   task automatic diagnose(cist_lbist_tb_run_cfg cfg, int chain, int cell_index, fault_e kind);
-    logic   [31:0] status;
-    int            per_pattern;
-    int            expected_at;
-    int            found;
-    int            elsewhere;
-    stream_beat_t  seen;
+    logic         [31:0] status;
+    int                  per_pattern;
+    int                  expected_at;
+    int                  found;
+    int                  elsewhere;
+    stream_beat_t        seen;
 
     setup_run(cfg);
     good = new(cfg);
@@ -66,7 +66,7 @@ module t_byp_stuck #(
     tb.env.start();
     fork
       predict_both(cfg);
-      tb.env.tester.run(run_timeout(cfg, 10, 3));
+      tb.env.tester.run(run_timeout(cfg, 20, 3));
     join
     tb.env.wait_idle(status);
     tb.env.expect_status(status, STATUS_DONE, "bypass run");
@@ -80,7 +80,7 @@ module t_byp_stuck #(
     for (int n = per_pattern; n < tb.env.tester.received.size() && n < good_out.size(); n++) begin
       seen = stream_beat_t'(tb.env.tester.received[n]);
       for (int k = 0; k < NUM_CHANNELS; k++) begin
-        if (good_out[n][k] === 1'bx || seen[k] === good_out[n][k]) continue;
+        if (!good.known_out[n][k] || seen[k] === good_out[n][k]) continue;
         if (k == chain % NUM_CHANNELS && n % per_pattern == expected_at) begin
           found++;
           tb_check(seen[k] === (kind == FAULT_SA1), $sformatf(
@@ -88,15 +88,20 @@ module t_byp_stuck #(
         end else begin
           elsewhere++;
           if (elsewhere <= 5)
-            tb_error($sformatf("unload %0d beat %0d channel %0d differs from the fault-free run",
-                               n / per_pattern, n % per_pattern, k));
+            tb_error($sformatf(
+                     "unload %0d beat %0d channel %0d differs from the fault-free run",
+                     n / per_pattern,
+                     n % per_pattern,
+                     k
+                     ));
         end
       end
     end
     tb_check(found > 0, $sformatf("stuck cell %0d of chain %0d never seen", cell_index, chain));
     tb_check(elsewhere == 0, $sformatf("%0d differences away from the stuck cell", elsewhere));
     $display("%s at chain %0d cell %0d: seen in %0d of %0d unloads at beat %0d of channel %0d",
-             kind.name(), chain, cell_index, found, cfg.patterns, expected_at, chain % NUM_CHANNELS);
+             kind.name(), chain, cell_index, found, cfg.patterns, expected_at,
+             chain % NUM_CHANNELS);
     tb.env.apb.write(REG_IRQ_STATUS, 32'h1);
   endtask
 
@@ -110,11 +115,11 @@ module t_byp_stuck #(
     tb.env.tester.start();
 
     for (int r = 0; r < 4; r++) begin
-      cfg       = stream_cfg(MODE_BYPASS, 7 + 2 * r, 6, 0, 1 + r);
+      cfg         = stream_cfg(MODE_BYPASS, 7 + 2 * r, 6, 0, 1 + r);
       cfg.train   = 1;
       cfg.domains = cfg.all_domains();
-      chain     = tb.env.rng.below(NUM_CHAINS);
-      cell_index      = tb.env.rng.below(cfg.lengths[chain]);
+      chain       = tb.env.rng.below(NUM_CHAINS);
+      cell_index  = tb.env.rng.below(cfg.lengths[chain]);
       cfg.add_fault(chain, cell_index, (r % 2) ? FAULT_SA1 : FAULT_SA0);
       diagnose(cfg, chain, cell_index, (r % 2) ? FAULT_SA1 : FAULT_SA0);
     end

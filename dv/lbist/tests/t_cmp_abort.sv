@@ -29,17 +29,21 @@ module t_cmp_abort #(
     tb.env.wait_edge(from_edge);
     while (tb.part_req === 1'b1 || tb.part_iso === 1'b1) begin
       tb_check(tb.stream.sin_ready === 1'b0 && tb.stream.sout_valid === 1'b0, $sformatf(
-               "%s: stream ready %b valid %b at edge %0d after the abort", what,
-               tb.stream.sin_ready, tb.stream.sout_valid, tb.bus.edge_count + 1));
+               "%s: stream ready %b valid %b at edge %0d after the abort",
+               what,
+               tb.stream.sin_ready,
+               tb.stream.sout_valid,
+               tb.bus.edge_count + 1
+               ));
       @(negedge tb.clk);
       if (++busy > 2000) break;
     end
   endtask
 
   task automatic abort_full(mode_e mode, string what);
-    cist_lbist_tb_run_cfg cfg;
-    logic          [31:0] status;
-    longint               abort_edge;
+    cist_lbist_tb_run_cfg        cfg;
+    logic                 [31:0] status;
+    longint                      abort_edge;
 
     // Six beats go in, the seventh waits behind the full output FIFO
     cfg = stream_cfg(mode, 18, 3, 3, 2);
@@ -52,8 +56,11 @@ module t_cmp_abort #(
     while (tb.part_iso !== 1'b1) @(negedge tb.clk);
     tb.env.tester.fill(60);
     tb_check(tb.env.tester.accept_edge.size() == STREAM_FIFO_DEPTH, $sformatf(
-             "%s: %0d beats accepted with the output held, expected %0d", what,
-             tb.env.tester.accept_edge.size(), STREAM_FIFO_DEPTH));
+             "%s: %0d beats accepted with the output held, expected %0d",
+             what,
+             tb.env.tester.accept_edge.size(),
+             STREAM_FIFO_DEPTH
+             ));
     tb_check(tb.stream.sout_valid === 1'b1, $sformatf("%s: no output beat offered", what));
 
     // Abort with the tester still offering beats
@@ -69,8 +76,8 @@ module t_cmp_abort #(
     tb_check(tb.env.tester.accept_edge.size() == STREAM_FIFO_DEPTH, $sformatf(
              "%s: %0d beats accepted in all", what, tb.env.tester.accept_edge.size()));
     tb.env.wait_idle(status);
-    tb.env.expect_status(status, (32'h1 << ST_ABORTED) | (32'h1 << ST_PART_FREE),
-                         {what, " after the abort"});
+    tb.env.expect_status(status, (32'h1 << ST_ABORTED) | (32'h1 << ST_PART_FREE), {
+                         what, " after the abort"});
     tb.env.apb.expect_read(REG_IRQ_STATUS, 32'h1, 32'hFFFF_FFFF, {what, ": IRQ_STATUS"});
     tb.env.apb.write(REG_IRQ_STATUS, 32'h1);
 

@@ -58,25 +58,37 @@ module t_cmp_capture #(
           if (cycle.pulses != 0 && cycle.scan_en) break;
           if (cycle.pulses == 0) continue;
           if (first_capture < 0) first_capture = c;
-          tb_check(cycle.pulses == header_dom[pattern] && c == first_capture + pulses,
-                   $sformatf("pattern %0d: capture pulse %b at last shift + %0d", pattern,
-                             cycle.pulses[MAX_DOMAINS-1:0], c - last_shift));
+          tb_check(cycle.pulses == header_dom[pattern] && c == first_capture + pulses, $sformatf(
+                   "pattern %0d: capture pulse %b at last shift + %0d",
+                   pattern,
+                   cycle.pulses[MAX_DOMAINS-1:0],
+                   c - last_shift
+                   ));
           pulses++;
         end
         if (header_dom[pattern] == 0) begin
-          tb_check(pulses == 0, $sformatf("pattern %0d: %0d pulses with a zero domain mask",
-                                          pattern, pulses));
+          tb_check(pulses == 0, $sformatf(
+                   "pattern %0d: %0d pulses with a zero domain mask", pattern, pulses));
         end else begin
           tb_check(pulses == header_train[pattern] && first_capture == last_shift + cfg.settle,
-                   $sformatf("pattern %0d: %0d capture pulses from last shift + %0d, expected %0d from + %0d",
-                             pattern, pulses, first_capture - last_shift, header_train[pattern],
-                             cfg.settle));
+                   $sformatf(
+                   "pattern %0d: %0d capture pulses from last shift + %0d, expected %0d from + %0d",
+                   pattern,
+                   pulses,
+                   first_capture - last_shift,
+                   header_train[pattern],
+                   cfg.settle
+                   ));
         end
 
         // Scan enable low from the last shift pulse to the end of the train
-        for (longint c = last_shift + 1; c <= last_shift + cfg.settle + header_train[pattern] - 1; c++)
-          tb_check(!tb.env.trace.at(c).scan_en, $sformatf(
-                   "pattern %0d: scan enable high at last shift + %0d", pattern, c - last_shift));
+        for (
+            longint c = last_shift + 1;
+            c <= last_shift + cfg.settle + header_train[pattern] - 1;
+            c++
+        )
+        tb_check(!tb.env.trace.at(c).scan_en, $sformatf(
+                 "pattern %0d: scan enable high at last shift + %0d", pattern, c - last_shift));
         tb_check(tb.env.trace.at(last_shift + cfg.settle + header_train[pattern]).scan_en,
                  $sformatf("pattern %0d: scan enable low after the train", pattern));
         pattern++;
@@ -86,8 +98,8 @@ module t_cmp_capture #(
   endtask
 
   initial begin
-    cist_lbist_tb_run_cfg cfg;
-    logic          [31:0] status;
+    cist_lbist_tb_run_cfg        cfg;
+    logic                 [31:0] status;
 
     tb.begin_test("t_cmp_capture", 64'd51);
     tb.env.power_on();

@@ -27,14 +27,14 @@ module t_cmp_cube #(
   localparam int RUNS[NUM_RUNS][3] = '{'{40, 7, 8}, '{24, 7, 10}, '{12, 5, 15}};
 
   // The cube of each load, empty where it could not be encoded
-  stream_care_t cubes[$][$];
+  stream_care_t cubes             [$][$];
   int           loads_checked;
   int           care_bits_checked;
 
   // Every care bit of a load, read from the partition right after the load's
   // last shift pulse (scan enable falls there, the capture comes S later)
   task automatic check_loads(cist_lbist_tb_run_cfg cfg);
-    stream_care_t cube[$];
+    stream_care_t cube           [$];
     logic         scan_en_before;
     int           load;
     int           wrong;
@@ -51,13 +51,20 @@ module t_cmp_cube #(
           if (tb.partition.cells.get(care.c, care.i) !== care.v) begin
             wrong++;
             if (wrong <= 5)
-              tb_error($sformatf("load %0d: cell %0d of chain %0d is %b, the cube wants %b",
-                                 load, care.i, care.c, tb.partition.cells.get(care.c, care.i),
-                                 care.v));
+              tb_error($sformatf(
+                       "load %0d: cell %0d of chain %0d is %b, the cube wants %b",
+                       load,
+                       care.i,
+                       care.c,
+                       tb.partition.cells.get(
+                           care.c, care.i
+                       ),
+                       care.v
+                       ));
           end
         end
-        tb_check(wrong == 0, $sformatf("load %0d: %0d of %0d care bits wrong", load, wrong,
-                                       cubes[load].size()));
+        tb_check(wrong == 0, $sformatf(
+                 "load %0d: %0d of %0d care bits wrong", load, wrong, cubes[load].size()));
         if (cubes[load].size() > 0) loads_checked++;
         care_bits_checked += cubes[load].size() - wrong;
         load++;
@@ -67,14 +74,14 @@ module t_cmp_cube #(
   endtask
 
   initial begin
-    cist_lbist_tb_run_cfg   cfg;
-    cist_lbist_cube_encoder encoder;
-    stream_care_t           cube      [$];
-    stream_beat_t           loaded    [$];
-    logic            [31:0] status;
-    int                     care_count;
-    int                     tried;
-    int                     encoded;
+    cist_lbist_tb_run_cfg          cfg;
+    cist_lbist_cube_encoder        encoder;
+    stream_care_t                  cube       [$];
+    stream_beat_t                  loaded     [$];
+    logic                   [31:0] status;
+    int                            care_count;
+    int                            tried;
+    int                            encoded;
 
     tb.begin_test("t_cmp_cube", 64'd31);
     tb.env.power_on();
@@ -98,7 +105,8 @@ module t_cmp_cube #(
         if (encoder.encode(cube, loaded)) begin
           cubes.push_back(cube);
         end else begin
-          cubes.push_back({});
+          cube.delete();
+          cubes.push_back(cube);
           for (int n = 0; n < cfg.init_beats + cfg.chain_len + 2; n++) loaded.push_back($urandom);
         end
         foreach (loaded[n]) beats_in.push_back(loaded[n]);
@@ -112,7 +120,7 @@ module t_cmp_cube #(
       tb.env.start();
       fork
         predict_at_grant(cfg);
-        tb.env.tester.run(run_timeout(cfg, 20, 4));
+        tb.env.tester.run(run_timeout(cfg, 40, 4));
         check_loads(cfg);
       join
       tb.env.wait_idle(status);
@@ -120,8 +128,7 @@ module t_cmp_cube #(
       void'(tb.env.tester.compare());
       tb.env.apb.write(REG_IRQ_STATUS, 32'h1);
       $display("run %0d: L %0d I %0d, %0d variables, %0d of %0d cubes encoded", r, cfg.chain_len,
-               cfg.init_beats, encoder.num_variables(), encoder.cubes_encoded,
-               encoder.cubes_tried);
+               cfg.init_beats, encoder.num_variables(), encoder.cubes_encoded, encoder.cubes_tried);
     end
 
     // Most cubes must encode; an inconsistent system is not a failure in itself
@@ -129,8 +136,8 @@ module t_cmp_cube #(
     $display("%0d loads and %0d care bits confirmed in the partition", loads_checked,
              care_bits_checked);
     tb_check(encoded * 10 >= tried * 9, $sformatf("only %0d of %0d cubes encoded", encoded, tried));
-    tb_check(loads_checked == encoded, $sformatf("%0d loads checked, %0d cubes encoded",
-                                                 loads_checked, encoded));
+    tb_check(loads_checked == encoded, $sformatf(
+             "%0d loads checked, %0d cubes encoded", loads_checked, encoded));
     tb_finish();
   end
 

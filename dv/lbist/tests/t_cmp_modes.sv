@@ -52,10 +52,10 @@ module t_cmp_modes #(
     join
     tb.env.tester.quiet();
     accepted = tb.env.tester.accept_edge.size();
-    tb_check(accepted == 0, $sformatf("%s: %0d stream beats accepted in LBIST mode", what,
-                                      accepted));
-    tb_check(lbist_model.pass == golden_right, $sformatf("%s: model outcome %b", what,
-                                                         lbist_model.pass));
+    tb_check(accepted == 0, $sformatf("%s: %0d stream beats accepted in LBIST mode", what, accepted
+             ));
+    tb_check(lbist_model.pass == golden_right, $sformatf(
+             "%s: model outcome %b", what, lbist_model.pass));
   endtask
 
   initial begin

@@ -33,9 +33,9 @@ module t_cmp_nofc #(
   endtask
 
   task automatic fixed_run(int chain_len, int patterns, int init_beats, int settle, string what);
-    cist_lbist_tb_run_cfg cfg;
-    logic          [31:0] status;
-    int                   errors_before;
+    cist_lbist_tb_run_cfg        cfg;
+    logic                 [31:0] status;
+    int                          errors_before;
 
     cfg = stream_cfg(MODE_COMPRESSION, chain_len, patterns, init_beats, settle);
     cfg.shift_div = 0;

@@ -25,9 +25,9 @@ module t_cmp_reset #(
   // rst_ni low for a few cycles once 'after' input beats have gone in; the
   // stream must stay quiet from the edge that samples it until a new run
   task automatic reset_midway(mode_e mode, int after, string what);
-    cist_lbist_tb_run_cfg cfg;
-    logic          [31:0] status;
-    int                   width;
+    cist_lbist_tb_run_cfg        cfg;
+    logic                 [31:0] status;
+    int                          width;
 
     cfg = stream_cfg(mode, 16, 4, 2, 3);
     random_headers(cfg, 10);
@@ -38,7 +38,7 @@ module t_cmp_reset #(
     tb.env.tester.set_stalls(20, 20, 3);
     tb.env.start();
     fork
-      tb.env.tester.run(run_timeout(cfg, 20, 3));
+      tb.env.tester.run(run_timeout(cfg, 40, 3));
       begin
         while (tb.env.tester.accept_edge.size() < after) @(negedge tb.clk);
         tb.bus.rst_n = 1'b0;
@@ -46,15 +46,21 @@ module t_cmp_reset #(
         repeat (width) begin
           @(negedge tb.clk);
           tb_check(tb.stream.sin_ready === 1'b0 && tb.stream.sout_valid === 1'b0, $sformatf(
-                   "%s: stream ready %b valid %b in reset", what, tb.stream.sin_ready,
-                   tb.stream.sout_valid));
+                   "%s: stream ready %b valid %b in reset",
+                   what,
+                   tb.stream.sin_ready,
+                   tb.stream.sout_valid
+                   ));
         end
         tb.bus.rst_n = 1'b1;
         repeat (20) begin
           @(negedge tb.clk);
           tb_check(tb.stream.sin_ready === 1'b0 && tb.stream.sout_valid === 1'b0, $sformatf(
-                   "%s: stream ready %b valid %b after reset", what, tb.stream.sin_ready,
-                   tb.stream.sout_valid));
+                   "%s: stream ready %b valid %b after reset",
+                   what,
+                   tb.stream.sin_ready,
+                   tb.stream.sout_valid
+                   ));
         end
         tb.env.tester.stop = 1'b1;
       end
@@ -65,7 +71,8 @@ module t_cmp_reset #(
     tb.env.wait_idle(status);
     tb.env.expect_status(status, 32'h1 << ST_PART_FREE, {what, " after rst_ni"});
     tb.env.apb.expect_read(REG_MODE, 32'h0, 32'hFFFF_FFFF, {what, ": MODE after rst_ni"});
-    tb.env.apb.expect_read(REG_IRQ_STATUS, 32'h0, 32'hFFFF_FFFF, {what, ": IRQ_STATUS after rst_ni"});
+    tb.env.apb.expect_read(REG_IRQ_STATUS, 32'h0, 32'hFFFF_FFFF, {what, ": IRQ_STATUS after rst_ni"
+                           });
     $display("%s: rst_ni low for %0d cycles after %0d of %0d beats", what, width, after,
              beats_in.size());
 

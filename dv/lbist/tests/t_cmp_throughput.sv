@@ -47,7 +47,7 @@ module t_cmp_throughput #(
     cfg.shift_div = 0;
     random_headers(cfg, 10);
     stream_run(cfg, "compression", 0, 0, 1);
-    worst = measured(cfg, "compression");
+    worst         = measured(cfg, "compression");
 
     cfg           = stream_cfg(MODE_BYPASS, 12, 2, 0, 2);
     cfg.shift_div = 0;

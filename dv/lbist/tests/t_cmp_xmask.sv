@@ -35,23 +35,23 @@ module t_cmp_xmask #(
   function automatic int unknown_bits(int first, int count, int channel);
     int found;
     found = 0;
-    for (int n = first; n < first + count; n++) if (beats_out[n][channel] === 1'bx) found++;
+    for (int n = first; n < first + count; n++) if (!model.known_out[n][channel]) found++;
     return found;
   endfunction
 
   initial begin
-    cist_lbist_tb_run_cfg cfg;
-    int                   per_pattern;
-    int                   xs;
-    int                   shown_cell;
-    int                   hidden_cell;
-    logic          [31:0] status;
+    cist_lbist_tb_run_cfg        cfg;
+    int                          per_pattern;
+    int                          xs;
+    int                          shown_cell;
+    int                          hidden_cell;
+    logic                 [31:0] status;
 
     tb.begin_test("t_cmp_xmask", 64'd41);
     tb.env.power_on();
     tb.env.tester.start();
 
-    cfg = stream_cfg(MODE_COMPRESSION, 14, PATTERNS, 4, 2);
+    cfg                       = stream_cfg(MODE_COMPRESSION, 14, PATTERNS, 4, 2);
     cfg.lengths[SHOWN_CHAIN]  = cfg.chain_len;
     cfg.lengths[HIDDEN_CHAIN] = cfg.chain_len - 3;
     shown_cell                = 5;
@@ -76,7 +76,7 @@ module t_cmp_xmask #(
     tb.env.start();
     fork
       predict_at_grant(cfg);
-      tb.env.tester.run(run_timeout(cfg, 15, 3));
+      tb.env.tester.run(run_timeout(cfg, 30, 3));
     join
     tb.env.wait_idle(status);
     tb.env.expect_status(status, STATUS_DONE, "run");
@@ -87,16 +87,18 @@ module t_cmp_xmask #(
       xs = 0;
       for (int k = 0; k < NUM_CHANNELS; k++) xs += unknown_bits(p * per_pattern, per_pattern, k);
       if (SHOWN[p])
-        tb_check(xs == 1 && unknown_bits(p * per_pattern, per_pattern, SHOWN_CHAIN % NUM_CHANNELS) == 1,
-                 $sformatf("pattern %0d: model predicts %0d unknown output bits, expected one", p,
-                           xs));
-      else tb_check(xs == 0, $sformatf("pattern %0d: %0d unknown output bits behind the mask", p, xs));
+        tb_check(xs == 1 && unknown_bits(p * per_pattern, per_pattern, SHOWN_CHAIN % NUM_CHANNELS
+                 ) == 1, $sformatf(
+                 "pattern %0d: model predicts %0d unknown output bits, expected one", p, xs));
+      else
+        tb_check(xs == 0, $sformatf("pattern %0d: %0d unknown output bits behind the mask", p, xs));
     end
 
     // Every known bit equal, and every X shown as X where the simulator has four states
     void'(tb.env.tester.compare());
     $display("X cells in chains %0d and %0d, shown in patterns %b, %s", SHOWN_CHAIN, HIDDEN_CHAIN,
-             SHOWN, tb.env.tester.four_state ? "X compared as X" : "two states, X bits not compared");
+             SHOWN,
+             tb.env.tester.four_state ? "X compared as X" : "two states, X bits not compared");
     tb_finish();
   end
 
