@@ -251,6 +251,62 @@ module cist_lbist_stream_port_chk #(
         run_beats
     );
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  // Counted by hand as well, because only Verilator's coverage build counts
+  // cover properties; the counts are printed at the end of the run.
+  logic fifo_full;
+  logic input_gap;
+  logic output_stall;
+  logic flush_outstanding;
+  int   fifo_full_count;
+  int   input_gap_count;
+  int   output_stall_count;
+  int   flush_outstanding_count;
+
+  assign fifo_full = sin_valid_i && beats_in - beats_out == OUTPUT_DEPTH;
+  assign input_gap = sin_ready_o && !sin_valid_i;
+  assign output_stall = sout_valid_o && !sout_ready_i;
+  assign flush_outstanding = flush && streaming && beats_in > beats_out;
+
+  c_fifo_full :
+  cover property (@(posedge clk_i) disable iff (!sys_rst_ni || !rst_ni) fifo_full);
+
+  c_input_gap :
+  cover property (@(posedge clk_i) disable iff (!sys_rst_ni || !rst_ni) input_gap);
+
+  c_output_stall :
+  cover property (@(posedge clk_i) disable iff (!sys_rst_ni || !rst_ni) output_stall);
+
+  c_flush_outstanding :
+  cover property (@(posedge clk_i) disable iff (!sys_rst_ni) flush_outstanding);
+
+  initial begin
+    fifo_full_count         = 0;
+    input_gap_count         = 0;
+    output_stall_count      = 0;
+    flush_outstanding_count = 0;
+  end
+
+  always @(posedge clk_i) begin
+    if (sys_rst_ni === 1'b1) begin
+      if (fifo_full === 1'b1) fifo_full_count++;
+      if (input_gap === 1'b1) input_gap_count++;
+      if (output_stall === 1'b1) output_stall_count++;
+      if (flush_outstanding === 1'b1) flush_outstanding_count++;
+    end
+  end
+
+  final
+    $display(
+        "stream cover: fifo_full %0d input_gap %0d output_stall %0d flush_outstanding %0d",
+        fifo_full_count,
+        input_gap_count,
+        output_stall_count,
+        flush_outstanding_count
+    );
+
 endmodule
 
 bind cist_lbist_top cist_lbist_stream_port_chk #(
