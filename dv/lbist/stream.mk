@@ -18,9 +18,6 @@ STREAM_VL    = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-st
                --timescale 1ns/1ps --x-assign unique --x-initial unique -j 2
 STREAM_VLRUN = +verilator+rand+reset+2 +verilator+seed+1 +verilator+error+limit+100
 
-# The longest bypass run needs more than the harness's default cycle limit
-STREAM_ARGS_byp_long := +limit=6000000
-
 # ============================================================================
 # One check per test and simulator
 # ============================================================================
