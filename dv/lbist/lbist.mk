@@ -28,3 +28,23 @@ elab-lbist:
 	@$(CHECK) $@ $(ELAB_CHECK_GATED) --top cist_lbist_top -f $(LBIST_F)
 
 .PHONY: lint-vl-lbist lint-vl-lbist_small lint-slang-lbist lint-slang-lbist_small elab-lbist
+
+# ============================================================================
+# Top-level suite in one check
+# ============================================================================
+
+# Every top-level test of the subsystem in the simulator at the default size,
+# seed 1, stopping at the first failure. The longest bypass run stays out
+# because it takes longer than all the others together. The mutants of every
+# unit outside the partition domain run against this check.
+LBIST_SUITE = $(addprefix t_lbist_,$(LBIST_TB_TESTS)) $(addprefix t_,$(filter-out byp_long,$(STREAM_TESTS)))
+
+lbist-top:
+	@$(CHECK) $@ bash -c 'for test in $(LBIST_SUITE); do \
+	  echo "== $$test"; \
+	  $(SIM_RUN) $(STREAM_FILES) dv/lbist/tests/$$test.sv $(SIM_TOP) $$test $(SIM_SEED) 1 || exit 1; \
+	done'
+
+MUTANT_TESTS_LBIST := unit-lbist-own lbist-top
+
+.PHONY: lbist-top
