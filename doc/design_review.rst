@@ -147,5 +147,63 @@ proofs and the tests found later, are listed below.
    * - S11
      - A manager reset comes just after a clear of the wrapper crossing and is released by the confirmation of that clear. The wrapper side misses the short reset, pushes, and then clears its write pointer for the reset while the reader runs. The reader sees the pointer step back and hands the library fetch a slot that was never written. Found by a formal check of token order on free clocks.
      - high
-     - The handshake no longer moves a FIFO pointer. Only a wrapper reset returns the pointers to zero. The reader samples ``wrst_ni`` on the same edges as the write pointer, holds its pointer at zero and takes no word while that sample is low, and the reset must span four ``clk_i`` edges. A manager reset stops the reader and keeps the words in the FIFO. The proof of token order is not finished (known issue).
-     - formal ``wrapper-cdc-pointer`` (proved), ``wrapper-cdc-order`` (no failure in the first 59 steps, unbounded proof times out), ``formal-sva-wrapper`` (``a_token_pushed``, ``a_release_safe`` on ``unit-wrapper``), ``unit-wrapper``
+     - The handshake no longer moves a FIFO pointer. Only a wrapper reset returns the pointers to zero. The reader samples ``wrst_ni`` on the same edges as the write pointer, holds its pointer at zero and takes no word while that sample is low, and the reset must span four ``clk_i`` edges. A manager reset stops the reader and keeps the words in the FIFO. Token order is proved by k-induction.
+     - formal ``wrapper-cdc-pointer`` (proved), ``wrapper-cdc-order`` (proved), ``formal-sva-wrapper`` (``a_token_pushed``, ``a_release_safe`` and the invariants of the order proof on ``unit-wrapper``), ``unit-wrapper``
+
+4 Logic BIST and scan-compression subsystem
+===========================================
+
+The plan of the subsystem was reviewed before design work by a reader who
+had no part in it and got only the requirements and the plan. The reader
+worked operations that meet on the same state, limits, errors, mode changes
+and resets through the plan and recomputed its budgets. The budgets held:
+about 35 cycles for the release against 48, the pattern time at a shift
+divider of one, 17 header beats at the default size, one beat per cycle with
+an output FIFO of about six entries, and every datapath stage within 3.0 ns.
+The findings are listed below with the fix now in the design and what covers
+each.
+
+.. list-table:: Subsystem review findings
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - An abort is sampled in the cycle the system raises grant. Request falls and the system resumes work, but the subsystem has taken the grant and isolates, stops and resets the partition under live traffic.
+     - high
+     - Request may fall before grant. A grant sampled as request falls, or later while request is low, is ignored and awaited low. A release before the first test pulse skips the settle time and the reset.
+     - ``make model`` (cist_lbist_own, variant late-grant), ``unit-lbist-own``, ``t_lbist_abort`` (abort at the grant edge), ``t_lbist_resets`` (``rst_ni`` at the grant edge)
+   * - L2
+     - LBIST runs on one core while its neighbours run jobs. Inputs change between runs, capture pulses load cells fed by them, and a fault-free partition fails with a different signature each run.
+     - high
+     - Isolation clamps the partition's inputs as well as its outputs, to constants that the specification lists.
+     - every top-level test: the system model drives live inputs whenever isolation is low and the capture function reads them, so a capture without isolation changes the signature. ``make model`` (no live traffic on an isolated partition)
+   * - L3
+     - Test points are enabled from a register while the partition still runs jobs, or stay enabled after the release.
+     - high
+     - The enable is the register bit only while the partition is owned and no release is in progress. It rises after isolation and before scan enable and falls with scan enable.
+     - port checker ``cist_lbist_top_chk`` in every top-level test, ``unit-lbist-own``, ``t_lbist_release``
+   * - L4
+     - ``rst_ni`` during a shift clears the settle time and reset width, so the release clocks arrive while scan enable settles. A START just after the release runs while the old grant is still high.
+     - high
+     - Settle time and reset width are copied into the partition domain at START. The partition is reported free only after grant has been sampled low, and START is refused until then.
+     - ``t_lbist_resets`` (``rst_ni`` mid-shift and mid-train at settle 15 and width 16), ``t_lbist_registers`` (START with the old grant high), ``make model`` (variants old-grant and early-free), ``unit-lbist-own``
+   * - L5
+     - A compression run is aborted with the output FIFO full. The tester restarts, but its first output beats belong to the old run and its first input beats are taken as the new header, so every pattern miscompares.
+     - medium
+     - An abort or revoke flushes the pipeline and the output FIFO with ready and valid low meanwhile, and START is refused until the flush is done.
+     - ``t_cmp_abort`` (abort with the output FIFO full, then an aligned run), stream port checker
+   * - L6
+     - A 4,095-cell chain with its boundary cells needs 4,097 pulses, and a bypass chain of 16 such chains 65,552, more than a 12-bit counter holds.
+     - medium
+     - Counters are sized for the longest bypass chain.
+     - ``t_byp_long`` (CHAIN_LEN 4,095, 65,552 pulses a load)
+   * - L7
+     - The abort bit sits in the register that holds the mode, which is locked while busy, so an abort of a stalled compression run is refused.
+     - low
+     - START and ABORT are in the command register, which is never locked.
+     - ``t_lbist_registers``, ``unit-lbist-regfile``, ``t_cmp_abort``
