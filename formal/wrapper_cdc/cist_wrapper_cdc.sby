@@ -10,6 +10,7 @@ bmc
 
 [options]
 prove: mode prove
+prove: depth 3
 pointer: mode prove
 cover: mode cover
 cover: depth 60
@@ -18,7 +19,7 @@ bmc: depth 100
 multiclock on
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 pointer: abc pdr
 cover: smtbmc yices
 bmc: abc bmc3

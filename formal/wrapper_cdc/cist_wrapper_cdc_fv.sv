@@ -43,45 +43,91 @@ module cist_wrapper_cdc_fv (
   wire        read_hold;
   wire [ 1:0] write_count;
   wire [ 1:0] read_count;
+  wire [ 1:0] write_gray;
+  wire [ 1:0] read_gray;
+  wire [ 1:0] write_at_read_meta;
+  wire [ 1:0] write_at_read;
+  wire [ 1:0] read_at_write_meta;
+  wire [ 1:0] read_at_write;
+  wire [ 1:0] slot0_token;
+  wire [ 1:0] slot1_token;
+  wire        wrst_read_meta;
+  wire        wrst_read;
+  wire        mgr_down_meta;
+  wire        mgr_down_at_wrap;
+  wire [ 2:0] mgr_state_meta;
+  wire [ 2:0] mgr_state_at_wrap;
+  wire        wrap_down;
+  wire        wrap_hold;
+  wire        pending;
+  wire        request;
+  wire        manager_hold;
+  wire        manager_echo;
+  wire        image_open;
+  wire        cut_pending;
 
   cist_wrapper_cdc_ports u_ports (
-      .wrck_i     (wrck_i),
-      .wrst_ni    (wrst_ni),
-      .acc_start_i(acc_start_i),
-      .acc_busy_o (acc_busy),
-      .acc_done_o (acc_done),
-      .push_i     (push_i),
-      .push_sof_i (push_sof_i),
-      .push_data_i({63'd0, push_word_i}),
-      .fifo_full_o(fifo_full),
-      .link_up_o  (link_up),
-      .mgr_up_o   (mgr_up),
-      .mgr_down_o (mgr_down),
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .psel       (psel),
-      .penable    (penable),
-      .pready     (pready),
-      .pslverr    (pslverr),
-      .img_valid  (img_valid),
-      .img_sof    (img_sof),
-      .img_cut    (img_cut),
-      .img_data   (img_data),
-      .img_ready  (img_ready),
-      .read_hold  (read_hold),
-      .write_count(write_count),
-      .read_count (read_count)
+      .wrck_i            (wrck_i),
+      .wrst_ni           (wrst_ni),
+      .acc_start_i       (acc_start_i),
+      .acc_busy_o        (acc_busy),
+      .acc_done_o        (acc_done),
+      .push_i            (push_i),
+      .push_sof_i        (push_sof_i),
+      .push_data_i       ({63'd0, push_word_i}),
+      .fifo_full_o       (fifo_full),
+      .link_up_o         (link_up),
+      .mgr_up_o          (mgr_up),
+      .mgr_down_o        (mgr_down),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .psel              (psel),
+      .penable           (penable),
+      .pready            (pready),
+      .pslverr           (pslverr),
+      .img_valid         (img_valid),
+      .img_sof           (img_sof),
+      .img_cut           (img_cut),
+      .img_data          (img_data),
+      .img_ready         (img_ready),
+      .read_hold         (read_hold),
+      .write_count       (write_count),
+      .read_count        (read_count),
+      .write_gray        (write_gray),
+      .read_gray         (read_gray),
+      .write_at_read_meta(write_at_read_meta),
+      .write_at_read     (write_at_read),
+      .read_at_write_meta(read_at_write_meta),
+      .read_at_write     (read_at_write),
+      .slot0_token       (slot0_token),
+      .slot1_token       (slot1_token),
+      .wrst_read_meta    (wrst_read_meta),
+      .wrst_read         (wrst_read),
+      .mgr_down_meta     (mgr_down_meta),
+      .mgr_down_at_wrap  (mgr_down_at_wrap),
+      .mgr_state_meta    (mgr_state_meta),
+      .mgr_state_at_wrap (mgr_state_at_wrap),
+      .wrap_down         (wrap_down),
+      .wrap_hold         (wrap_hold),
+      .pending           (pending),
+      .request           (request),
+      .manager_hold      (manager_hold),
+      .manager_echo      (manager_echo),
+      .image_open        (image_open),
+      .cut_pending       (cut_pending)
   );
 
   // ==========================================================================
   // Clock edges and reset rules
   // ==========================================================================
 
-  wire clk_rise;
-  wire wrck_rise;
-  wire wrst_release;
-  wire both_reset;
-  wire started;
+  wire       clk_rise;
+  wire       wrck_rise;
+  wire       wrst_release;
+  wire       both_reset;
+  wire       started;
+  wire [2:0] wrst_wrcks;
+  wire [2:0] wrst_clks;
 
   cist_wrapper_reset_env u_env (
       .clk_i       (clk_i),
@@ -92,7 +138,9 @@ module cist_wrapper_cdc_fv (
       .wrck_rise   (wrck_rise),
       .wrst_release(wrst_release),
       .both_reset  (both_reset),
-      .started     (started)
+      .started     (started),
+      .wrst_wrcks  (wrst_wrcks),
+      .wrst_clks   (wrst_clks)
   );
 
   // ==========================================================================
@@ -244,28 +292,219 @@ module cist_wrapper_cdc_fv (
   wire release_safe = read_hold && read_count == 2'd0;
 
   // ==========================================================================
+  // Invariants
+  // ==========================================================================
+
+  // Asserted with the properties, so that k-induction closes. Each one is
+  // proved, none is assumed.
+
+  function automatic [1:0] to_binary(input [1:0] gray);
+    to_binary = {gray[1], gray[1] ^ gray[0]};
+  endfunction
+
+  wire [1:0] write_bin       = write_count;
+  wire [1:0] read_bin        = read_count;
+  wire [1:0] write_seen_meta = to_binary(write_at_read_meta);
+  wire [1:0] write_seen      = to_binary(write_at_read);
+  wire [1:0] read_seen_meta  = to_binary(read_at_write_meta);
+  wire [1:0] read_seen       = to_binary(read_at_write);
+  wire       read_side_zero  = read_bin == 2'd0 && write_seen_meta == 2'd0 && write_seen == 2'd0;
+
+  // --------------------------------------------------------------------------
+  // Shadow state
+  // --------------------------------------------------------------------------
+
+  // wrst_ni of the last step, whether B may have been lost, and whether a
+  // wrapper reset has come since A was pushed. After such a reset the
+  // manager side must hold before the wrapper side can push again, and that
+  // hold starts the cut of an open image.
+  reg wrst_last  = 1'b0;
+  reg b_lossy    = 1'b0;
+  reg cut_owed   = 1'b0;
+  reg held_since = 1'b0;
+  reg b_late     = 1'b0;
+
+  wire cut_owed_next = cut_owed || (a_pushed && !wrst_ni);
+
+  always @($global_clock) begin
+    wrst_last  <= wrst_ni;
+    cut_owed   <= cut_owed_next;
+    held_since <= cut_owed_next && wrst_ni && (held_since || manager_hold);
+    if (b_pushed && (!rst_ni || !wrst_ni)) begin
+      b_lossy <= 1'b1;
+    end
+  end
+
+  always @(posedge wrck_i) begin
+    if (pushed && push_token == mark_b && cut_owed) begin
+      b_late <= 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Pointers
+  // --------------------------------------------------------------------------
+
+  // In a wrapper reset either side may clear first. While the write side has
+  // rewound and the reader has not, the reader can still take the entries up
+  // to the write pointer it has seen. While the reader has cleared first it
+  // takes nothing until the write side has cleared too.
+  wire write_first = wrst_wrcks != 3'd0 && wrst_clks < 3'd3;
+  wire read_first  = wrst_wrcks == 3'd0 && wrst_clks >= 3'd3 && !wrst_last;
+
+  wire [1:0] read_end = write_first ? (wrst_read_meta ? write_seen_meta
+                                                       : (wrst_read ? write_seen : read_bin))
+                      : read_first  ? read_bin : write_bin;
+  wire [1:0] entries  = read_end - read_bin;
+
+  wire inv_gray   = write_gray == (write_bin ^ (write_bin >> 1))
+                    && read_gray == (read_bin ^ (read_bin >> 1));
+
+  wire inv_counts = wrst_wrcks <= 3'd4 && wrst_clks <= 3'd4
+                    && (wrst_wrcks == 3'd0 || wrst_wrcks == 3'd4 || !wrst_last)
+                    && (wrst_clks == 3'd0 || wrst_clks == 3'd4 || !wrst_last);
+
+  wire inv_read_reset  = (wrst_clks < 3'd1 || !wrst_read_meta) && (wrst_clks < 3'd2 || !wrst_read)
+                         && (wrst_clks < 3'd3 || read_side_zero)
+                         && (wrst_read || wrst_clks == 3'd2 || read_side_zero)
+                         && (wrst_read_meta || wrst_clks != 3'd0 || !wrst_read)
+                         && (wrst_wrcks == 3'd0 || !wrst_last || read_side_zero);
+
+  wire inv_write_reset = wrst_wrcks == 3'd0
+                         || (write_bin == 2'd0 && read_seen_meta == 2'd0 && read_seen == 2'd0
+                             && wrap_down && wrap_hold && !pending && !request
+                             && mgr_state_meta == 3'd0 && mgr_state_at_wrap == 3'd0
+                             && mgr_down_meta && mgr_down_at_wrap);
+
+  wire inv_window = write_first || read_first
+                    || ((write_seen - read_bin) <= (write_seen_meta - read_bin)
+                        && (write_seen_meta - read_bin) <= (write_bin - read_bin)
+                        && (write_bin - read_bin) <= 2'd2
+                        && (write_bin - read_bin) <= (write_bin - read_seen_meta)
+                        && (write_bin - read_seen_meta) <= (write_bin - read_seen)
+                        && (write_bin - read_seen) <= 2'd2);
+
+  wire inv_rewound = !write_first
+                     || ((!wrst_read || (write_seen - read_bin) <= 2'd2)
+                         && (!wrst_read_meta || ((write_seen_meta - read_bin) <= 2'd2
+                                                 && (write_seen - read_bin) <= (write_seen_meta - read_bin))));
+
+  // --------------------------------------------------------------------------
+  // Tokens
+  // --------------------------------------------------------------------------
+
+  // Tokens in the crossing, head first: output stage, then the FIFO up to
+  // the last entry the reader can still take
+  wire [1:0] head_token = read_bin[0] ? slot1_token : slot0_token;
+  wire [1:0] next_token = read_bin[0] ? slot0_token : slot1_token;
+  wire       out_full   = img_valid && !img_cut;
+  wire       cut_out    = img_valid && img_cut;
+  wire       head_full  = entries >= 2'd1;
+  wire       next_full  = entries >= 2'd2;
+  wire [1:0] in_flight  = {1'b0, out_full} + entries;
+
+  wire a_out  = out_full && out_token == mark_a;
+  wire a_head = head_full && head_token == mark_a;
+  wire a_next = next_full && next_token == mark_a;
+  wire b_out  = out_full && out_token == mark_b;
+  wire b_head = head_full && head_token == mark_b;
+  wire b_next = next_full && next_token == mark_b;
+  wire a_in   = a_out || a_head || a_next;
+  wire b_in   = b_out || b_head || b_next;
+
+  wire [1:0] a_place = a_out ? 2'd0 : (a_head ? 2'd1 : 2'd2);
+  wire [1:0] b_place = b_out ? 2'd0 : (b_head ? 2'd1 : 2'd2);
+  wire [1:0] b_ahead = b_place - {1'b0, !out_full};
+  wire [1:0] a_behind = in_flight - a_place - 2'd1 + {1'b0, !out_full};
+
+  wire inv_tokens = (!out_full || out_token != 2'd0) && (!head_full || head_token != 2'd0)
+                    && (!next_full || next_token != 2'd0)
+                    && ({1'b0, a_out} + a_head + a_next) <= 2'd1
+                    && ({1'b0, b_out} + b_head + b_next) <= 2'd1
+                    && (!a_in || (a_pushed && !a_taken)) && (!b_in || (b_pushed && !b_taken))
+                    && (!a_pushed || a_taken || a_lossy || a_in)
+                    && (!b_pushed || b_taken || b_lossy || b_in)
+                    && (!b_in || a_taken || a_lossy || a_in) && (!(a_in && b_in) || a_place < b_place)
+                    && (!b_taken || !a_in)
+                    && (!((a_head || a_next) && cut_owed) || (!wrst_last && wrst_clks < 3'd3))
+                    && (!b_late || !(a_head || a_next));
+
+  // --------------------------------------------------------------------------
+  // Counters of the tester
+  // --------------------------------------------------------------------------
+
+  wire inv_marks = (!a_taken || a_pushed) && (!b_pushed || a_pushed) && (!b_taken || b_pushed)
+                   && (a_pushed || since_a == 4'd0) && (b_pushed || b_gap == 4'd0) && b_gap <= since_a
+                   && (a_taken || (taken_after == 4'd0 && !mark_after && !open_at_a))
+                   && (a_pushed || (!a_lossy && !cut_owed)) && (b_pushed || !b_lossy)
+                   && (!cut_owed || a_lossy) && (!b_lossy || a_lossy) && (!held_since || cut_owed)
+                   && (!b_late || (b_pushed && cut_owed))
+                   && (!a_pushed || a_lossy || wrst_wrcks == 3'd0);
+
+  // Pushes after A bound what is behind A, and are all accounted for until
+  // a wrapper reset
+  wire inv_counts_after_a =
+      (!a_taken || since_a == GAP_MAX
+       || {1'b0, since_a} >= {1'b0, taken_after} + {3'b000, in_flight})
+      && (!a_in || since_a == GAP_MAX || {2'b00, since_a} >= a_behind)
+      && (!(a_in && b_in) || {2'b00, b_gap} >= b_place - a_place - 2'd1)
+      && (!(b_in && a_taken) || b_gap == GAP_MAX
+          || {1'b0, b_gap} >= {1'b0, taken_after} + {3'b000, b_ahead})
+      && (!a_in || cut_owed || {2'b00, a_behind} == since_a)
+      && (!(a_in && b_in) || b_late || b_gap == {2'b00, b_place - a_place - 2'd1});
+
+  // --------------------------------------------------------------------------
+  // Gap and cut
+  // --------------------------------------------------------------------------
+
+  // The gap check applies once A is taken in an open image, or soon will be
+  wire gap_open  = a_taken && open_at_a && !mark_after;
+  wire gap_soon  = gap_open || (a_out && (open || img_sof));
+  wire cut_ahead = cut_pending || cut_out || (manager_hold && image_open);
+
+  wire inv_gap = (!(b_in && gap_open) || b_gap == GAP_MAX
+                  || {1'b0, b_gap} == {1'b0, taken_after} + {3'b000, b_ahead}
+                  || (b_late && cut_ahead && !b_out))
+                 && (!(gap_open && !b_pushed) || cut_owed || since_a == GAP_MAX || taken_after == GAP_MAX
+                     || {1'b0, since_a} == {1'b0, taken_after} + {3'b000, in_flight});
+
+  wire inv_open = (!gap_open || open) && (!open || image_open || cut_pending || cut_out)
+                  && (!(out_full && (open || img_sof)) || image_open || cut_pending);
+
+  wire wrap_side_down = wrap_down && wrap_hold && !mgr_state_meta[2] && !mgr_state_at_wrap[2];
+
+  wire inv_cut = (!(cut_owed && held_since && gap_soon) || cut_ahead)
+                 && (!(b_late && gap_soon) || cut_ahead)
+                 && (!(cut_owed && !held_since) || wrap_side_down || (wrst_wrcks == 3'd0 && !wrst_last))
+                 && (!manager_echo || manager_hold);
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
 
   // Tokens pushed after A and not yet taken are all in the crossing while no
-  // reset has come since A. This count is asserted with the properties, as
-  // a strengthening that the prover would otherwise have to find by itself.
+  // reset has come since A
   wire [1:0]       fifo_count  = write_count - read_count;
   wire [GAP_W-1:0] after_a_out = taken_after + fifo_count + (img_valid && !img_cut);
   wire             count_bad   = a_taken && !a_lossy && !b_taken && since_a != GAP_MAX
                                  && taken_after != GAP_MAX && since_a != after_a_out;
 
-  // One assertion, so that the prover works on a single output
   wire release_bad = started && wrst_release && !release_safe;
 
   // The pointer task checks the pointer rule alone
-  always @* begin
 `ifdef POINTER_ONLY
+  always @* begin
     assert (!release_bad);
-`else
-    assert (!(bad_phantom || bad_order || bad_gap || release_bad || count_bad));
-`endif
   end
+`else
+  always @* begin
+    assert (!(bad_phantom || bad_order || bad_gap || release_bad || count_bad));
+    assert (inv_gray && inv_counts && inv_read_reset && inv_write_reset);
+    assert (inv_window && inv_rewound);
+    assert (inv_tokens && inv_marks && inv_counts_after_a);
+    assert (inv_gap && inv_open && inv_cut);
+  end
+`endif
 
   // ==========================================================================
   // Reach

@@ -33,12 +33,60 @@ module cist_wrapper_cdc_ports
     // Read pointer reset and pointers, for the pointer rule
     output logic        read_hold,
     output logic [ 1:0] write_count,
-    output logic [ 1:0] read_count
+    output logic [ 1:0] read_count,
+
+    // Crossing state, for the invariants
+    output logic [ 1:0] write_gray,
+    output logic [ 1:0] read_gray,
+    output logic [ 1:0] write_at_read_meta,
+    output logic [ 1:0] write_at_read,
+    output logic [ 1:0] read_at_write_meta,
+    output logic [ 1:0] read_at_write,
+    output logic [ 1:0] slot0_token,
+    output logic [ 1:0] slot1_token,
+    output logic        wrst_read_meta,
+    output logic        wrst_read,
+    output logic        mgr_down_meta,
+    output logic        mgr_down_at_wrap,
+    output logic [ 2:0] mgr_state_meta,
+    output logic [ 2:0] mgr_state_at_wrap,
+    output logic        wrap_down,
+    output logic        wrap_hold,
+    output logic        pending,
+    output logic        request,
+    output logic        manager_hold,
+    output logic        manager_echo,
+    output logic        image_open,
+    output logic        cut_pending
 );
 
   assign read_hold   = !u_cdc.fifo_rrst_n;
   assign write_count = u_cdc.u_fifo.wr_bin_q;
   assign read_count  = u_cdc.u_fifo.rd_bin_q;
+
+  // Crossing state, tokens as start flag and data bit 0
+  assign write_gray         = u_cdc.u_fifo.wr_gray_q;
+  assign read_gray          = u_cdc.u_fifo.rd_gray_q;
+  assign write_at_read_meta = u_cdc.u_fifo.u_wr_ptr_sync.meta_q;
+  assign write_at_read      = u_cdc.u_fifo.u_wr_ptr_sync.sync_q;
+  assign read_at_write_meta = u_cdc.u_fifo.u_rd_ptr_sync.meta_q;
+  assign read_at_write      = u_cdc.u_fifo.u_rd_ptr_sync.sync_q;
+  assign slot0_token        = {u_cdc.u_fifo.slots_q[0][64], u_cdc.u_fifo.slots_q[0][0]};
+  assign slot1_token        = {u_cdc.u_fifo.slots_q[1][64], u_cdc.u_fifo.slots_q[1][0]};
+  assign wrst_read_meta     = u_cdc.u_wrst_read_sync.meta_q;
+  assign wrst_read          = u_cdc.u_wrst_read_sync.sync_q;
+  assign mgr_down_meta      = u_cdc.u_mgr_down_sync.meta_q;
+  assign mgr_down_at_wrap   = u_cdc.u_mgr_down_sync.sync_q;
+  assign mgr_state_meta     = u_cdc.u_mgr_state_sync.meta_q;
+  assign mgr_state_at_wrap  = u_cdc.u_mgr_state_sync.sync_q;
+  assign wrap_down          = u_cdc.wrap_down_q;
+  assign wrap_hold          = u_cdc.wrap_hold_q;
+  assign pending            = u_cdc.pending_q;
+  assign request            = u_cdc.req_q;
+  assign manager_hold       = u_cdc.mgr_hold_q;
+  assign manager_echo       = u_cdc.mgr_echo_q;
+  assign image_open         = u_cdc.open_q;
+  assign cut_pending        = u_cdc.cut_pending_q;
 
   cist_apb_if apb ();
   cist_wimg_if img ();

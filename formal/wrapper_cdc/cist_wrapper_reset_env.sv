@@ -6,15 +6,17 @@
 // Either wrapper clock may rise, fall or hold in every step.
 
 module cist_wrapper_reset_env (
-    input  wire clk_i,
-    input  wire wrck_i,
-    input  wire rst_ni,
-    input  wire wrst_ni,
-    output wire clk_rise,
-    output wire wrck_rise,
-    output wire wrst_release,
-    output wire both_reset,
-    output reg  started
+    input  wire       clk_i,
+    input  wire       wrck_i,
+    input  wire       rst_ni,
+    input  wire       wrst_ni,
+    output wire       clk_rise,
+    output wire       wrck_rise,
+    output wire       wrst_release,
+    output wire       both_reset,
+    output reg        started,
+    output wire [2:0] wrst_wrcks,
+    output wire [2:0] wrst_clks
 );
 
   // ==========================================================================
@@ -73,6 +75,10 @@ module cist_wrapper_reset_env (
       rst_seen <= 1'b1;
     end
   end
+
+  // Edge counts for the invariants of the crossing proof
+  assign wrst_wrcks = wrst_low_edges;
+  assign wrst_clks  = wrst_low_clks;
 
   assign both_reset = rst_seen && (wrst_low_edges == 3'd4);
 

@@ -244,7 +244,7 @@ of the release RTL.
 | Top-level tests at one cluster (smoke, pass-through, AXI latency, image errors, resets, aborts, rotation, the grant in the rotate cycle, epochs, faults, wrapper, targets) | pass | `make test` |
 | Top-level tests of `dv/tb/tb.mk` at 16 clusters (smoke, pass-through, AXI latency, image errors, first cycle after reset, image delivery, aborts, faults) | 7 of 8 pass. `t_passthru` fails its own bound (known issue) | `make test-full` |
 | Fault campaign at 16 clusters: 16 permanent faults (4 of each kind) under 70% load | all 16 quarantined in their first epoch, none in the fault-free run | `make campaign` |
-| Formal proofs (ownership, abort bound, slot accounting, FIFOs, exactly-once recording, wrapper crossing) | 29 of 30 pass (19 proofs, cover and reach checks, 10 simulation runs of the same properties). The token-order proof of the wrapper crossing does not finish (known issue) | `make formal` |
+| Formal proofs (ownership, abort bound, slot accounting, FIFOs, exactly-once recording, wrapper crossing) | 30 of 30 pass (19 proofs, cover and reach checks, 10 simulation runs of the same properties). The token order through the wrapper crossing is proved by k-induction with invariants on its pointers and handshake | `make formal` |
 | Line and branch coverage of `rtl/` in Verilator, unit and one-cluster top-level tests | 99.8% of lines, 99.2% of branches, 77 of 77 cover points | `make coverage` |
 | Mutants (36 deliberate test bugs, 6 of them in the wrapper) | 33 killed, 3 proved equivalent (m22, m35, m36), none waived | `make mutants`, `make mutant-eqv-m35`, `make mutant-eqv-m36` |
 | Murphi models of the claim protocol and the buffer handoff | pass, with every switched-off rule failing as expected | `make model` |
@@ -277,7 +277,6 @@ What release 1.0 does not meet, or has not shown, is listed below.
 
 | Item | Reason |
 |---|---|
-| Token order through the wrapper crossing not proved | the crossing was changed so that its pointers return to zero only in a wrapper reset, and the reader holds its pointer at zero while it sees that reset. That rule is proved (`formal-wrapper-cdc-pointer`), but the proof that every image token leaves in push order (`formal-wrapper-cdc-order`) does not finish within the time limit. A bounded search finds no failure in 59 steps, past the depth of the counterexamples of the earlier handshakes, and the simulation assertions of the same property pass in the wrapper tests. The check fails and is listed in `dv/known_issues.lst`. An image word out of order would fail the image CRC, so the image would be marked bad and never run |
 | Area above the plan | one cluster with its four cores is about 48,600 cells against the plan's 45,000. The core slice holds two 32-byte line buffers and a registered header copy, and keeping register polarity adds an inverter after every flop. The cuts tried and left out are listed under Area |
 | Analytic coverage model | the chain assumes exponential busy periods and predicts the 99% point earlier than measured. The Monte Carlo runs queue the jobs as the testbench does and are the prediction given above |
 | Loose cycle limits | the image builder sets 8 cycles per retired instruction plus 4000, where the slowest shared run took 4.8 cycles per retired instruction (`make stretch`), which delays hang detection |
