@@ -175,8 +175,10 @@ def queue_busy(rng, jobs, idle_mean, busy_mean):
 
 
 # Idle and busy periods per core. A queued core starts with the stationary
-# queue length, geometric given that it is busy.
-def idle_gaps(rng, cores, idle_mean, busy_mean, idle_fraction, limit, periods):
+# queue length, geometric given that it is busy. An empty start has every
+# queue empty when the job load is set, lead cycles before the epoch opens.
+def idle_gaps(rng, cores, idle_mean, busy_mean, idle_fraction, limit, periods,
+              begin="stationary", lead_cycles=0.0):
     pairs = int(2 * limit / (idle_mean + busy_mean)) + 64
     idle  = rng.exponential(idle_mean, (cores, pairs))
     queue = periods == "queue"
@@ -190,6 +192,8 @@ def idle_gaps(rng, cores, idle_mean, busy_mean, idle_fraction, limit, periods):
         lead = np.where(start, queue_busy(rng, jobs, idle_mean, busy_mean), 0.0)
     else:
         lead = np.where(start, rng.exponential(busy_mean, cores), 0.0)
+    if begin == "empty":
+        lead = np.full(cores, -lead_cycles)
     starts = lead[:, None] + np.cumsum(idle + busy, axis=1) - (idle + busy)
     ends   = starts + idle
     if (starts[:, -1] < 1.5 * limit).any():
@@ -201,7 +205,8 @@ def idle_gaps(rng, cores, idle_mean, busy_mean, idle_fraction, limit, periods):
 def simulate(durations, window, args, seed, limit):
     rng          = np.random.default_rng(seed)
     starts, ends = idle_gaps(rng, args.cores, args.idle_mean, args.busy_mean,
-                             args.idle_fraction, limit, args.busy_periods)
+                             args.idle_fraction, limit, args.busy_periods,
+                             args.start, args.lead)
     count        = len(durations)
     passed       = np.full((args.cores, count), math.inf)
     free         = [0.0] * args.cores
@@ -294,6 +299,26 @@ def evaluate(chain, durations, window, args):
     return (analytic, analytic_time) + tuple(np.array(column) for column in zip(*runs))
 
 
+# Cycle at which every pair has passed, one per run, infinite past the limit
+def completion(durations, window, args):
+    limit = 3 * args.horizon
+    times = [simulate(durations, window, args, args.seed + run, limit)[0].max()
+             for run in range(args.runs)]
+    return np.array(times)
+
+
+def report_completion(durations, window, args):
+    times  = completion(durations, window, args)
+    levels = (50, 90, 99, 99.9)
+    values = np.quantile(times, [level / 100 for level in levels], method="higher")
+    late   = int(np.isinf(times).sum())
+    print(f"window {window:.0f} cycles, time until every pair has passed, Mcycles")
+    print(f"  {'mean':>8}  " + "  ".join(f"{f'p{level:g}':>8}" for level in levels)
+          + f"  {'max':>8}  {'runs past ' + cycles(3 * args.horizon).strip():>14}")
+    print(f"  {cycles(times.mean())}  " + "  ".join(cycles(value) for value in values)
+          + f"  {cycles(times.max())}  {late:14d}")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Pair coverage against window length")
     parser.add_argument("--window", type=float, default=20000)
@@ -309,6 +334,13 @@ def main():
     parser.add_argument("--opening-cycles", type=float, default=OPEN_CYCLES)
     parser.add_argument("--busy-periods", choices=("queue", "exponential"), default="queue",
                         help="busy periods of a core that queues its jobs, or exponential")
+    parser.add_argument("--start", choices=("stationary", "empty"), default="stationary",
+                        help="job queues in their stationary state at the epoch open, "
+                             "or empty when the load is set")
+    parser.add_argument("--lead", type=float, default=0,
+                        help="cycles from setting the job load to the epoch open, empty start")
+    parser.add_argument("--complete", action="store_true",
+                        help="report the time until every pair has passed over the runs")
     parser.add_argument("--runs", type=int, default=20)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--sweep", nargs="?", const=SWEEP, default=None,
@@ -319,6 +351,16 @@ def main():
     lengths   = parse_lengths(args.lengths)
     durations = args.overhead + lengths * args.stretch
     windows   = [float(value) for value in args.sweep.split(",")] if args.sweep else [args.window]
+
+    if args.complete:
+        print(f"cores {args.cores}, snippets {len(lengths)}, "
+              f"lengths {args.lengths}, s {args.stretch}, O {args.overhead:.0f}, "
+              f"idle mean {args.idle_mean:.0f}, idle fraction {args.idle_fraction}, "
+              f"{args.start} start, lead {args.lead:.0f}, {args.runs} runs from seed {args.seed}")
+        for window in windows:
+            report_completion(durations, window, args)
+        return 0
+
     longest   = max(max(windows), args.image_cycles + durations.max()) + STEP
     chain     = WindowChain(durations, args.idle_mean, args.busy_mean, longest)
 

@@ -23,7 +23,7 @@ STOCH_ARGS      = --cores $(STOCH_CORES) --lengths $(STOCH_LENGTHS) --stretch $(
                   --overhead $(STOCH_OVERHEAD) --horizon $(STOCH_HORIZON) \
                   --runs $(STOCH_RUNS) --seed $(STOCH_SEED) --busy-periods $(STOCH_BUSY)
 
-.PHONY: stoch stoch-sweep
+.PHONY: stoch stoch-sweep stoch-passthru
 
 # ============================================================================
 # Prediction at one window length
@@ -40,6 +40,23 @@ stoch: | $(STOCH_BUILD)
 stoch-sweep: | $(STOCH_BUILD)
 	@set -o pipefail; $(PYTHON) $(STOCH_MODEL) --sweep $(STOCH_SWEEP) $(STOCH_ARGS) \
 	  | tee $(STOCH_BUILD)/sweep.txt
+
+# ============================================================================
+# Time to the last pair of t_passthru at full size
+# ============================================================================
+
+# Run lengths alone, stretch and claim overhead of the test's library from
+# t_stretch on that library at one cluster. The job queues start empty when
+# the test sets its load, 364 cycles before the epoch opens. Idle gaps are
+# the mean job gap at 70% load with a mean job of 87,560 cycles, and the image
+# takes the full-size delivery time.
+PASSTHRU_ARGS  := --window 4000 --cores 64 --lengths 4473,21414,4231,5552,11151,428 \
+                  --stretch 0.999 --overhead 138 --image-cycles 545 --idle-mean 125086 \
+                  --start empty --lead 364 --horizon 10000000 --runs 10000 --seed 1
+
+stoch-passthru: | $(STOCH_BUILD)
+	@set -o pipefail; $(PYTHON) $(STOCH_MODEL) --complete $(PASSTHRU_ARGS) \
+	  | tee $(STOCH_BUILD)/passthru.txt
 
 $(STOCH_BUILD):
 	@mkdir -p $@
