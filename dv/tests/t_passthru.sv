@@ -9,6 +9,19 @@ module t_passthru #(
 
   localparam int unsigned NUM_CORES = 4 * NUM_CLUSTERS;
 
+  // Epoch wait and job drain limits
+  //
+  // The time to the last pair has a long tail, because a core can stay busy
+  // with queued jobs for millions of cycles. At full size the wait is the
+  // stochastic coverage model's 99.9th percentile of that time at 64 cores,
+  // 17.47 M cycles over 10,000 runs with this test's library, window and load
+  // (make stoch-passthru), plus 10% and rounded up. The drain allows for the
+  // largest job backlog of 64 cores at 70% load, exceeded with a probability
+  // of 0.1%, which is (87,560 / 0.3) x ln(64 x 0.7 / 0.001) cycles rounded up.
+  // One cluster keeps its earlier limits.
+  localparam longint unsigned EPOCH_WAIT = (NUM_CLUSTERS == 1) ? 64'd2_500_000 : 64'd19_300_000;
+  localparam longint unsigned DRAIN_WAIT = (NUM_CLUSTERS == 1) ? 64'd500_000 : 64'd3_200_000;
+
   cist_tb_top #(.NUM_CLUSTERS(NUM_CLUSTERS)) tb ();
 
   string           lib_path;
@@ -22,7 +35,7 @@ module t_passthru #(
 
   initial begin
     if (!$value$plusargs("lib=%s", lib_path)) lib_path = "dv/tests/cases/tb_library.lst";
-    tb.begin_test("t_passthru", 64'd202, 64'd3_000_000);
+    tb.begin_test("t_passthru", 64'd202, EPOCH_WAIT + DRAIN_WAIT);
     tb.load_library(lib_path);
     tb.power_on();
 
@@ -44,7 +57,7 @@ module t_passthru #(
     end
     tb.program_rotation(order);
     tb.open_epoch();
-    tb.wait_epoch_closed(64'd2_500_000);
+    tb.wait_epoch_closed(EPOCH_WAIT);
 
     // Let the jobs finish and the network go quiet
     tb.set_job_load(0);
