@@ -129,7 +129,7 @@ beside it, on the fixed seeds of the tests. Full-size runs use 16 clusters
 | Run-time stretch under bank contention | | 1.006 overall, 1.016 worst snippet | `make stretch` |
 | 4 KiB image, first R beat to last cluster claiming | about 530 cycles | 545 cycles | `make delivery` |
 | Clock, full size, slow corner, before layout | 333 MHz (3000 ps) | worst slack +268 ps on clk and +6,478 ps on wrck at ideal clocks, layout estimate met with 1 ps to spare | `make synth` |
-| Clock of every unit after layout, WC and BC corners | 3000 ps on clk, 10,000 ps on wrck | no negative setup or hold slack (table under Layout) | `make pnr-layout` |
+| Clock of every unit after layout, WC and BC corners | 3000 ps on clk, 10,000 ps on wrck | no negative setup or hold slack, with every link between two units given one period (table under Layout) | `make pnr` |
 | Area, full size | | 919,193 cells, 192,425 flops, 133 macros, 250,759 um2 | `make synth` |
 
 Synthesis does not repeat its slack exactly. Two runs of `make synth` on this
@@ -186,33 +186,43 @@ tester is cluster 15. Interface ports become one port per modport member, as
 in synthesis, and no logic is added. One flow configuration
 (`pnr/config.mk`) and one constraint file (`pnr/cist_unit.sdc`) serve every
 unit. Each unit is timed at 3000 ps on `clk` and 10,000 ps on `wrck`, at the
-slow (WC) and fast (BC) corners after extraction. Every data port has a
-maximum delay of 20% of its clock's period and a minimum delay of 50 ps.
-These delays are counted from the clock at the neighbouring registers, so they
-are set on virtual clocks that follow the unit's clock tree. The only timing
-exception is the asynchronous grouping of `clk` and `wrck`.
+slow (WC) and fast (BC) corners after extraction. A port on the boundary of
+the manager has a maximum delay of 20% of its clock's period. On a link
+between two units the output delay of the driver and the input delay of the
+receiver add up to exactly one period, split in half unless the driver's side
+is only a register or a bank RAM, which then gets 20% or 30% (the read return
+of the snippet buffer is split 30% to 70%). Where a handshake passes
+combinationally through a unit, as the bank grant does through the cluster
+tester or the image handshake through the library fetch and the ring head, the
+arrival is later at each unit along the chain, so that all of them share one
+period. Every port has a minimum delay of 50 ps. These delays are counted from
+the clock at the neighbouring registers, so they are set on virtual clocks
+that follow the unit's clock tree. The only timing exception is the
+asynchronous grouping of `clk` and `wrck`.
 
 Each unit's files are in `build/pnr/<unit>/`, with the routed netlist in
 `results/asap7/<unit>/base/6_final.v`. The table below gives the figures of
-the sign-off table of `make pnr-layout` on the RTL of this release, each unit
-laid out by its `make pnr-<unit>`. Slack is the worst over all endpoints, and
-the total negative slack was 0 ps at both corners for every unit. Every unit
-also has every data port delayed, every power grid via placed and no net
-touching another in extraction.
+the sign-off table of one run of `make pnr` on the RTL of this release. Slack
+is the worst over all endpoints, and the total negative slack was 0 ps at both
+corners for every unit. Every unit also has every data port delayed, every
+power grid via placed and no net touching another in extraction.
 
 | Unit | Cells | Macros | Area (um2) | Utilisation | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Unrouted nets |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `cist_core_slice` | 12,443 | 1 | 2,000 | 50.0% | 834.8 | 10.4 | 1,511.0 | 28.3 | 0 | 0 |
-| `cist_cluster_tester` | 17,325 | 4 | 8,311 | 47.4% | 872.5 | 37.2 | 1,303.5 | 15.6 | 0 | 0 |
-| `cist_regfile` | 17,510 | 1 | 3,809 | 47.1% | 1,310.3 | 49.2 | 1,528.0 | 21.0 | 0 | 0 |
-| `cist_sequencer` | 2,877 | 0 | 348 | 54.8% | 1,427.1 | 24.6 | 1,603.9 | 35.9 | 0 | 0 |
-| `cist_lib_fetch` | 3,956 | 2 | 997 | 47.7% | 1,443.6 | 31.7 | 1,604.9 | 16.3 | 0 | 0 |
-| `cist_ring_head` | 5,133 | 0 | 713 | 49.8% | 1,496.7 | 21.7 | 1,621.0 | 34.0 | 0 | 0 |
-| `cist_fault_mgr` | 11,460 | 2 | 2,987 | 47.0% | 1,392.2 | 46.1 | 1,565.3 | 34.6 | 0 | 0 |
-| `cist_wrapper` | 2,320 | 0 | 336 | 48.7% | 2,045.4 | 38.6 | 2,197.2 | 28.3 | 0 | 0 |
+| `cist_core_slice` | 13,410 | 1 | 2,075 | 51.9% | 222.1 | 20.3 | 464.5 | 22.1 | 0 | 0 |
+| `cist_cluster_tester` | 17,250 | 4 | 8,302 | 47.4% | 267.2 | 30.5 | 505.2 | 6.7 | 0 | 0 |
+| `cist_regfile` | 17,670 | 1 | 3,811 | 47.1% | 559.6 | 48.8 | 657.0 | 17.7 | 0 | 0 |
+| `cist_sequencer` | 2,891 | 0 | 348 | 54.9% | 364.3 | 22.5 | 464.0 | 35.9 | 0 | 0 |
+| `cist_lib_fetch` | 3,928 | 2 | 999 | 47.8% | 242.8 | 26.3 | 389.8 | 12.4 | 0 | 0 |
+| `cist_ring_head` | 5,145 | 0 | 715 | 49.9% | 317.2 | 18.1 | 428.3 | 41.9 | 0 | 0 |
+| `cist_fault_mgr` | 11,222 | 2 | 2,980 | 46.9% | 221.4 | 45.5 | 350.0 | 28.6 | 0 | 0 |
+| `cist_wrapper` | 2,312 | 0 | 335 | 48.6% | 209.9 | 38.5 | 368.1 | 28.3 | 0 | 0 |
 
 Cells include the buffers of the layout and leave out fillers and taps. A
-unit took 2 to 8 minutes on three cores.
+unit took 2 to 4 minutes on three cores, and the whole of `make pnr` about
+28 minutes. The read return of the snippet buffer needs no register under
+these budgets. At the slow corner the cluster tester meets its 30% with
+311 ps to spare and the core slice its 70% with 1,225 ps.
 
 The bank macros of `cist_cluster_tester` are kept one halo inside the core
 and then moved onto the 5.4 um pitch of the M5 power straps
@@ -248,9 +258,10 @@ of the release RTL.
 | Line and branch coverage of `rtl/` in Verilator, unit and one-cluster top-level tests | 99.8% of lines, 99.2% of branches, 77 of 77 cover points | `make coverage` |
 | Mutants (36 deliberate test bugs, 6 of them in the wrapper) | 33 killed, 3 proved equivalent (m22, m35, m36), none waived | `make mutants`, `make mutant-eqv-m35`, `make mutant-eqv-m36` |
 | Murphi models of the claim protocol and the buffer handoff | pass, with every switched-off rule failing as expected | `make model` |
-| Equivalence of each unit's routed netlist with its RTL, 8 units at the 16-cluster parameters | 8 of 8 equivalent | `make pnr-eqv` |
-| `t_smoke` and `t_wrapper_flow` on the one-cluster netlists, cell flip-flops at random start values | pass (60,390 and 38,341 checks) | `make gate-smoke` |
-| One-cluster netlist started from X, control outputs checked in each of 20,000 cycles after reset | pass, every output known (490,560 checks) | `make gate-xreset` |
+| Equivalence of each unit's routed netlist with its RTL, 8 units at the 16-cluster parameters | 8 of 8 equivalent, on the layouts of the table under Layout | `make pnr-eqv` in `make pnr` |
+| Equivalence of each unit synthesized alone with its RTL, 8 units at the 16-cluster parameters | 8 of 8 equivalent | `make synth-eqv` |
+| `t_smoke` and `t_wrapper_flow` on the one-cluster netlists, cell flip-flops at random start values | pass (60,390 and 38,341 checks) | `make gate-smoke` in `make pnr` |
+| One-cluster netlist started from X, control outputs checked in each of 20,000 cycles after reset | pass, every output known (490,560 checks) | `make gate-xreset` in `make pnr` |
 
 The fault campaign injects a permanent fault of each kind into four cores
 on different clusters under 70% job load (`make campaign`, 16 clusters). The
