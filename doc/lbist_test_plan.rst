@@ -266,10 +266,8 @@ listed in section 3, which the test logs name run by run.
 6 Results
 =========
 
-The results of ``make lbist-tests`` are listed below. Every test passes its
-own checks in both simulators. ``lbist-xcells`` fails in the simulator
-because a unit checker of the response path fires once the MISR holds an
-unknown value, which the unmasked X cell of that test is meant to cause.
+The results of ``make lbist-tests`` are listed below, with the unit checkers
+of the design and the port checker bound.
 
 .. table:: Test results
 
@@ -279,7 +277,7 @@ unknown value, which the unmasked X cell of that test is meant to cause.
    ``t_lbist_signature``          pass       pass
    ``t_lbist_signature``, small   pass       pass
    ``t_lbist_faults``             pass       pass
-   ``t_lbist_xcells``             fail       pass
+   ``t_lbist_xcells``             pass       pass
    ``t_lbist_snapshots``          pass       pass
    ``t_lbist_registers``          pass       pass
    ``t_lbist_abort``              pass       pass
@@ -299,3 +297,154 @@ The measured figures are given below.
    LBIST pattern, ``D`` 1, ``L`` 100, ``S`` 4, ``N`` 2  110 cycles  ``lbist-signature``
    LBIST pattern, ``D`` 3, ``L`` 20, ``S`` 3, ``N`` 2   70 cycles   ``lbist-signature``
    ===================================================  ==========  =======================
+
+7 Compression and bypass
+========================
+
+7.1 Stream model
+----------------
+
+The stream model (``cist_lbist_ref_stream`` in the reference model package)
+predicts every output beat of a compression or bypass run from the run's
+input beats. It shares the cells, the capture function and the faults of the
+LBIST model, and it starts from a copy of the partition's cells taken at the
+grant edge, because the system clocks the partition until then and the first
+pattern's unload carries that state.
+
+In compression mode each pattern's header beats are decoded into the chain
+mask, the train length and the domain mask, and every header beat clears the
+ring generator. Initialisation beats step the ring generator with the beat
+injected. A shift beat first gives the masked XOR of ``SO`` over the chains of
+each channel, then applies one shift pulse (``SI``, cells and ``SO`` from the
+values before the pulse, ``SI`` from the phase shifter) and steps the ring
+generator with the beat injected. The capture after each pattern uses that
+pattern's header, and the unload pass has none. In bypass mode channel ``k``
+drives chain ``k``, ``SO[c]`` drives chain ``c + NUM_CHANNELS``, the output of
+channel ``k`` is ``SO`` of the last chain of its group, and every capture uses
+CAPTURE.TRAIN and CAPTURE.DOMAINS.
+
+``SI`` and ``SO`` carry a known flag, so a bypass load passes unknown values
+on from chain to chain. An output bit that depends on an unknown unmasked
+``SO`` is flagged unknown. The simulator, which has four states, must show
+such a bit as X. Verilator, which has two, is not compared on it.
+
+7.2 Test cube encoder
+---------------------
+
+The encoder (``cist_lbist_cube_encoder``) finds the initialisation and shift
+beats that load a test cube. Its variables are the channel bits of the ``I``
+initialisation beats and the ``L + 2`` shift beats. Cell ``i`` of chain ``c``
+is loaded by shift pulse ``L - i``, so its care bit gives one equation over
+GF(2): the three phase shifter taps of the ring generator before that pulse,
+tracked as linear forms of the variables. The equations are reduced one by one
+against the pivots found so far (Gaussian elimination over bit vectors), free
+variables are drawn at random, and the pivots are solved in reverse order.
+Each solution is replayed through the ring generator and must load every care
+bit. A cube whose system is inconsistent is counted as not encoded, and its
+pattern is sent with random beats. The encoder takes up to 1,024 variables.
+
+7.3 Tester
+----------
+
+The tester (``cist_lbist_tb_tester``) drives the stream interface at the
+falling edge of ``clk_i``. A transfer is booked when the tester drives valid
+or ready and sees the registered ready or valid of the design high, so every
+beat carries the edge at which it moved. Its modes are listed below.
+
+.. table:: Tester modes
+
+   ==============  ========================================================================
+   Mode            Behaviour
+   ==============  ========================================================================
+   ``run``         random gaps on both sides, valid held until a beat is accepted, random
+                   data while valid is low, then 16 cycles with ready high in which any
+                   further output beat is an error
+   ``run_fixed``   no flow control: the first beat at ``g + 3``, each pattern's beats on
+                   consecutive cycles, then ``S + N + 1`` idle cycles, ready checked high on
+                   every send cycle and low on every idle one, output always ready
+   ``fill``        beats offered with the output held not ready, for the abort test
+   ==============  ========================================================================
+
+Every output beat is compared with the prediction in order. No output beat
+may be taken before the edge four after its input beat was accepted (offered
+three edges after the beat moved on, taken at the next edge), and in
+``run_fixed`` and the throughput test it must be taken exactly then.
+
+7.4 Stream port checker
+-----------------------
+
+The stream port checker (``cist_lbist_stream_port_chk``) is bound to
+``cist_lbist_top``. It follows MODE, CHAIN_LEN, PATTERN_COUNT and INIT_BEATS
+from the APB writes that complete without PSLVERR, takes the run's beat count
+when request rises, and counts input and output beats from there. An abort,
+a revoke before the unload pass has been sent, or ``rst_ni`` flushes the
+count. Its properties are listed below.
+
+.. table:: Stream port properties
+
+   ======================  ======================================================================
+   Property                Rule
+   ======================  ======================================================================
+   a_reset_quiet           ready and valid low after either reset is sampled
+   a_ready_in_run          ready high only in a compression or bypass run, owned, once scan
+                           enable has risen
+   a_quiet_after_flush     ready and valid low after an abort, a revoke or ``rst_ni``
+   a_outstanding           an input beat accepted only with fewer than 6 beats outstanding
+   a_no_stale_output       valid only while an input beat is outstanding
+   a_output_latency        an output beat taken no earlier than its input edge plus 4
+   a_run_length            ready low once the run's last input beat has been accepted
+   a_capture_gap           ready low from a pattern's last beat until scan enable rises again
+   a_run_complete          a finished run gave one output beat for every input beat
+   ======================  ======================================================================
+
+7.5 Tests
+---------
+
+The compression and bypass tests are listed below. Each runs as the check
+``lbist-<name>`` in the simulator and ``lbist-<name>-vl`` in Verilator, where
+``<name>`` is the module name without ``t_`` and with dashes, and
+``make lbist-stream-tests`` runs them all.
+
+.. table:: Compression and bypass tests
+
+   ======================  ==================================================================================
+   Test                    Checks
+   ======================  ==================================================================================
+   ``t_cmp_stalls``        nine runs (six compression, three bypass) under random valid and ready gaps of up
+                           to 20 cycles, ``L`` 1 to 33, ``I`` 0 to 15, ``S`` 1 to 15, random headers and chain
+                           lengths, every output beat equal to the model, STATUS and IRQ_STATUS at the end.
+                           Also run at the smallest size
+   ``t_cmp_cube``          22 random cubes of an eighth up to half of the injected channel bits, encoded and
+                           streamed, every care bit read from the partition after its load, the encoding rate
+                           (``MEASURE cube_encoded``), at least nine in ten must encode
+   ``t_cmp_xmask``         one X cell hidden by its pattern's mask and shown in others, a second X cell
+                           always masked: the model predicts exactly one unknown bit in each shown pattern and
+                           none in the hidden ones, and the simulator shows it as X
+   ``t_cmp_capture``       ten patterns with trains of 1 to 4 pulses and domain masks including zero, at
+                           ``S`` 1 and 3: pulses per pattern on the port trace, first capture at ``S`` after
+                           the last shift pulse, scan enable low through the train, outputs equal to the model
+   ``t_byp_stuck``         a stuck-at-0 or stuck-at-1 cell in one chain: the bypass unloads differ from the
+                           fault-free model only at the cell's own beat and channel, computed independently
+                           from the chain lengths. Also run at the smallest size
+   ``t_cmp_abort``         six beats in with the output held not ready, no seventh accepted, abort, ready and
+                           valid low until the partition is free, ABORTED, then a new run equal to the model
+                           from its first beat, in compression and in bypass mode
+   ``t_cmp_reset``         ``rst_ni`` alone mid-stream, ready and valid low in and after the reset, registers
+                           lost, then a new run equal to the model, in compression and in bypass mode
+   ``t_cmp_modes``         LBIST, compression, bypass, compression, LBIST with a wrong golden and LBIST, each
+                           against its model, no stream beat accepted in LBIST mode
+   ``t_cmp_nofc``          the fixed schedule of section 7.3 at ``S`` 1, 2 and 15, ready exactly as scheduled,
+                           output beats taken exactly four edges after their input beats
+   ``t_cmp_throughput``    one beat per cycle in and out within every load at SHIFT_DIV 1 with the output
+                           ready, in compression and bypass mode (``MEASURE throughput``)
+   ``t_byp_long``          bypass at the largest ``L`` (4,095 at the default size, 65,552 pulses per load),
+                           ``P`` = 1, every output beat and the shift pulse count at the partition
+   ======================  ==================================================================================
+
+7.6 Cover points
+----------------
+
+The stream port checker counts the cycles with a full output FIFO and valid
+high, with ready high and no beat offered, with an output beat held by the
+tester, and the flushes with beats outstanding. It prints the counts at the
+end of every run (``stream cover``), and the tests above reach each of them.

@@ -22,7 +22,7 @@ module cist_lbist_tb_partition
 
   cist_lbist_cells                  cells;
   domain_vec_t                      pending;
-  realtime                          last_pulse     [NUM_DOMAINS];
+  realtime                          last_pulse   [NUM_DOMAINS];
   domain_vec_t                      at_speed;
 
   // Values held in the cycle before the coming edge
@@ -32,17 +32,11 @@ module cist_lbist_tb_partition
   logic            [MAX_CHAINS-1:0] scan_in_q;
   logic            [ PART_IN_W-1:0] inputs_q;
 
-  longint                           shift_pulses;
-  longint                           capture_pulses;
-  longint                           reset_pulses;
 
   initial begin
     cells   = new(NUM_CHAINS, NUM_DOMAINS, 1'b0);
     pending = '0;
     foreach (last_pulse[d]) last_pulse[d] = -100.0;
-    shift_pulses   = 0;
-    capture_pulses = 0;
-    reset_pulses   = 0;
     cells.scramble(32'h5EED);
     drive_outputs();
   end
@@ -80,13 +74,10 @@ module cist_lbist_tb_partition
     if (pending != 0) begin
       if (reset_q) begin
         cells.reset(pending);
-        reset_pulses++;
       end else if (scan_en_q) begin
         cells.shift(pending, scan_in_q);
-        shift_pulses++;
       end else begin
         cells.capture(pending, at_speed & pending, inputs_q, test_point_q);
-        capture_pulses++;
       end
       pending = '0;
       drive_outputs();

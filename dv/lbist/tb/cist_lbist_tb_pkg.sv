@@ -515,10 +515,6 @@ package cist_lbist_tb_pkg;
       partition.scramble(rng.next());
     endfunction
 
-    task read_status(output logic [31:0] status);
-      apb.read(REG_STATUS, status);
-    endtask
-
     task start(bit expect_error = 1'b0);
       trace_on();
       apb.write(REG_CMD, CMD_START, expect_error);

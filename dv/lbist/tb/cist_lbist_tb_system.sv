@@ -37,7 +37,6 @@ module cist_lbist_tb_system
   // Values sampled at the last edge and the one before
   logic                                 req_q;
   logic                                 iso_q;
-  logic                                 rst_n_q;
 
   initial begin
     cfg           = new();
@@ -49,7 +48,6 @@ module cist_lbist_tb_system
     edge_count    = 0;
     req_q         = 1'b0;
     iso_q         = 1'b0;
-    rst_n_q       = 1'b1;
   end
 
   assign inputs_o = part_iso_i ? ISO_INPUTS : traffic;
@@ -87,9 +85,8 @@ module cist_lbist_tb_system
       if (part_req_i && !req_q && part_gnt_o)
         cfg.violation($sformatf("request rose at edge %0d while grant was high", edge_count));
     end
-    req_q   = part_req_i;
-    iso_q   = part_iso_i;
-    rst_n_q = part_rst_ni;
+    req_q = part_req_i;
+    iso_q = part_iso_i;
 
     for (int d = 0; d < NUM_DOMAINS; d++) part_clk_en_o[d] = rng.chance(cfg.clk_en_percent);
     traffic = PART_IN_W'(rng.next());
