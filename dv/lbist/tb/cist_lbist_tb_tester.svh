@@ -199,11 +199,12 @@ class cist_lbist_tb_tester #(
     int wait_cycles = 0;
 
     vif.sout_ready = 1'b1;
-    while (edge_count + 1 < first_edge) begin
+    // Each send below drives at the falling edge before its accepting edge
+    while (edge_count + 2 < first_edge) begin
       @(negedge vif.clk);
       vif.sin_valid  = 1'b0;
       vif.sout_ready = 1'b1;
-      if (edge_count + 1 < first_edge && vif.sin_ready !== 1'b0)
+      if (vif.sin_ready !== 1'b0)
         error($sformatf(
               "ready high before the first beat's edge %0d at edge %0d", first_edge, edge_count + 1
               ));

@@ -22,6 +22,17 @@ module t_byp_long #(
 
   `include "cist_lbist_stream_steps.svh"
 
+  // Shift pulses on the port trace from the grant edge on
+  function automatic longint shift_pulses();
+    longint g;
+    longint count;
+    g     = tb.env.trace.find_grant(tb.env.start_edge + 1);
+    count = 0;
+    for (longint e = g + 1; e <= tb.env.trace.last_edge(); e++)
+    if (tb.env.trace.at(e).pulses != 0 && tb.env.trace.at(e).scan_en) count++;
+    return count;
+  endfunction
+
   initial begin
     cist_lbist_tb_run_cfg cfg;
     longint               pulses;
@@ -33,14 +44,10 @@ module t_byp_long #(
     // One pattern and the unload pass, each load G * (L + 2) pulses
     cfg = stream_cfg(MODE_BYPASS, (1 << CHAIN_LEN_W) - 1, 1, 0, 2);
     random_headers(cfg, 0);
-    pulses = tb.partition.shift_pulses;
     stream_run(cfg, "longest bypass", 5, 5, 2);
-    pulses = tb.partition.shift_pulses - pulses;
+    pulses = shift_pulses();
     tb_check(pulses == 2 * model.beats_per_pattern(), $sformatf(
-             "%0d shift pulses reached the partition, expected %0d",
-             pulses,
-             2 * model.beats_per_pattern()
-             ));
+             "%0d shift pulses on the ports, expected %0d", pulses, 2 * model.beats_per_pattern()));
     $display("L %0d: %0d pulses per load, %0d shift pulses in all", cfg.chain_len,
              model.beats_per_pattern(), pulses);
     tb_finish();
