@@ -76,6 +76,16 @@ function automatic longint run_timeout(cist_lbist_tb_run_cfg cfg, int stall_perc
   return beats + beats * stall_percent * (max_gap + 1) / 25 + (cfg.patterns + 1) * 100 + 2000;
 endfunction
 
+// RUN_END is set at the edge after the last output beat is taken, and
+// irq_o rises with it
+function automatic void check_run_end(string what);
+  longint last;
+  if (tb.env.tester.take_edge.size() == 0) return;
+  last = tb.env.tester.take_edge[$] + tb.bus.edge_count - tb.env.tester.edge_count;
+  tb.env.expect_at(last + 1, {what, ": irq_o"}, tb.env.trace.at(last + 1).irq, 1'b0);
+  tb.env.expect_at(last + 2, {what, ": irq_o"}, tb.env.trace.at(last + 2).irq, 1'b1);
+endfunction
+
 // Program, start, stream every beat with the given stalls, wait for the end
 // and compare every output beat with the model
 task automatic stream_run(cist_lbist_tb_run_cfg cfg, string what, int valid_gap, int ready_gap,
@@ -90,6 +100,7 @@ task automatic stream_run(cist_lbist_tb_run_cfg cfg, string what, int valid_gap,
   tb.env.tester.set_stalls(valid_gap, ready_gap, max_gap);
   errors_before = tb.env.tester.errors;
 
+  tb.env.apb.write(REG_IRQ_ENABLE, 32'h1);
   tb.env.start();
   fork
     predict_at_grant(cfg);
@@ -98,6 +109,7 @@ task automatic stream_run(cist_lbist_tb_run_cfg cfg, string what, int valid_gap,
   tb.env.wait_idle(status);
 
   tb.env.expect_status(status, STATUS_DONE, what);
+  check_run_end(what);
   void'(tb.env.tester.compare());
   tb.env.tester.check_latency(1'b0);
   tb_check(tb.env.tester.errors == errors_before, $sformatf("%s: tester errors", what));
