@@ -86,6 +86,52 @@ function automatic void check_run_end(string what);
   tb.env.expect_at(last + 2, {what, ": irq_o"}, tb.env.trace.at(last + 2).irq, 1'b1);
 endfunction
 
+// Pulses on the port trace: every shift pulse at least D after the previous
+// pulse and S after scan enable rose, and the model's count of each kind
+function automatic void check_pulses(cist_lbist_tb_run_cfg cfg, string what);
+  longint g;
+  longint rise;
+  longint last_pulse;
+  longint shifts;
+  longint captures;
+  longint total;
+  cycle_t now;
+
+  g          = tb.env.trace.find_grant(tb.env.start_edge + 1);
+  rise       = g + 2;
+  last_pulse = g - 100;
+  shifts     = 0;
+  captures   = 0;
+  total      = model.shift_pulses;
+  for (longint e = g + 1; e <= tb.env.trace.last_edge() && shifts < total; e++) begin
+    now = tb.env.trace.at(e);
+    if (!tb.env.trace.at(e - 1).scan_en && now.scan_en) rise = e - 1;
+    if (now.pulses == 0) continue;
+    if (now.scan_en) begin
+      if (e - last_pulse < cfg.divider() || e - rise < cfg.settle)
+        tb_error($sformatf(
+                 "%s: shift pulse at grant + %0d, %0d after the last pulse and %0d after scan enable rose",
+                 what,
+                 e - g,
+                 e - last_pulse,
+                 e - rise
+                 ));
+      shifts++;
+    end else begin
+      captures++;
+    end
+    last_pulse = e;
+  end
+  tb_check(shifts == total && captures == model.capture_pulses, $sformatf(
+           "%s: %0d shift and %0d capture pulses on the ports, model %0d and %0d",
+           what,
+           shifts,
+           captures,
+           total,
+           model.capture_pulses
+           ));
+endfunction
+
 // Program, start, stream every beat with the given stalls, wait for the end
 // and compare every output beat with the model
 task automatic stream_run(cist_lbist_tb_run_cfg cfg, string what, int valid_gap, int ready_gap,
@@ -110,6 +156,7 @@ task automatic stream_run(cist_lbist_tb_run_cfg cfg, string what, int valid_gap,
 
   tb.env.expect_status(status, STATUS_DONE, what);
   check_run_end(what);
+  check_pulses(cfg, what);
   void'(tb.env.tester.compare());
   tb.env.tester.check_latency(1'b0);
   tb_check(tb.env.tester.errors == errors_before, $sformatf("%s: tester errors", what));

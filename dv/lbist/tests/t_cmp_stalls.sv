@@ -22,18 +22,21 @@ module t_cmp_stalls #(
 
   `include "cist_lbist_stream_steps.svh"
 
-  // Mode, L, P, I, S, percent of masked chains, valid gaps, ready gaps, longest gap
-  localparam int NUM_SETTINGS = 9;
-  localparam int SETTINGS[NUM_SETTINGS][9] = '{
-      '{1, 12, 3, 0, 2, 10, 30, 30, 4},
-      '{1, 20, 4, 8, 3, 20, 50, 10, 8},
-      '{1, 5, 6, 2, 1, 0, 10, 60, 3},
-      '{1, 1, 3, 0, 1, 0, 20, 20, 2},
-      '{1, 33, 2, 15, 15, 50, 40, 40, 12},
-      '{1, 16, 5, 4, 2, 5, 0, 80, 20},
-      '{2, 6, 3, 0, 2, 0, 30, 30, 5},
-      '{2, 3, 2, 0, 1, 0, 0, 70, 10},
-      '{2, 9, 2, 0, 4, 0, 60, 0, 6}
+  // Mode, L, P, I, S, SHIFT_DIV, percent of masked chains, valid gaps, ready
+  // gaps, longest gap
+  localparam int NUM_SETTINGS = 11;
+  localparam int SETTINGS[NUM_SETTINGS][10] = '{
+      '{1, 12, 3, 0, 2, 0, 10, 30, 30, 4},
+      '{1, 20, 4, 8, 3, 2, 20, 50, 10, 8},
+      '{1, 5, 6, 2, 1, 0, 0, 10, 60, 3},
+      '{1, 1, 3, 0, 1, 0, 0, 20, 20, 2},
+      '{1, 33, 2, 15, 15, 0, 50, 40, 40, 12},
+      '{1, 16, 5, 4, 2, 0, 5, 0, 80, 20},
+      '{1, 7, 3, 1, 4, 15, 10, 20, 20, 5},
+      '{2, 6, 3, 0, 2, 0, 0, 30, 30, 5},
+      '{2, 3, 2, 0, 1, 0, 0, 0, 70, 10},
+      '{2, 9, 2, 0, 4, 0, 0, 60, 0, 6},
+      '{2, 4, 2, 0, 3, 3, 0, 25, 25, 4}
   };
 
   initial begin
@@ -46,8 +49,9 @@ module t_cmp_stalls #(
     for (int s = 0; s < NUM_SETTINGS; s++) begin
       cfg = stream_cfg(mode_e'(SETTINGS[s][0]), SETTINGS[s][1], SETTINGS[s][2], SETTINGS[s][3],
                        SETTINGS[s][4]);
-      random_headers(cfg, SETTINGS[s][5]);
-      stream_run(cfg, $sformatf("run %0d", s), SETTINGS[s][6], SETTINGS[s][7], SETTINGS[s][8]);
+      cfg.shift_div = SETTINGS[s][5];
+      random_headers(cfg, SETTINGS[s][6]);
+      stream_run(cfg, $sformatf("run %0d", s), SETTINGS[s][7], SETTINGS[s][8], SETTINGS[s][9]);
     end
 
     tb_finish();
