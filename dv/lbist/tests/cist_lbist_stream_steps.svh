@@ -132,28 +132,16 @@ function automatic void check_pulses(cist_lbist_tb_run_cfg cfg, string what);
            ));
 endfunction
 
-// Program, start, stream every beat with the given stalls, wait for the end
-// and compare every output beat with the model
-task automatic stream_run(cist_lbist_tb_run_cfg cfg, string what, int valid_gap, int ready_gap,
-                          int max_gap);
-  logic [31:0] status;
-  int          errors_before;
-
-  setup_run(cfg);
-  model.random_run(header_mask, header_train, header_dom, beats_in);
-  beats_out.delete();
-  tb.env.tester.load(beats_in, beats_out);
-  tb.env.tester.set_stalls(valid_gap, ready_gap, max_gap);
-  errors_before = tb.env.tester.errors;
-
+// Start with the interrupt enabled, so irq_o marks the end of the run
+task automatic start_run();
   tb.env.apb.write(REG_IRQ_ENABLE, 32'h1);
   tb.env.start();
-  fork
-    predict_at_grant(cfg);
-    tb.env.tester.run(run_timeout(cfg, valid_gap + ready_gap, max_gap));
-  join
-  tb.env.wait_idle(status);
+endtask
 
+// Checks at the end of every run: status, interrupt, pulses and outputs
+task automatic finish_run(cist_lbist_tb_run_cfg cfg, string what, int errors_before);
+  logic [31:0] status;
+  tb.env.wait_idle(status);
   tb.env.expect_status(status, STATUS_DONE, what);
   check_run_end(what);
   check_pulses(cfg, what);
@@ -162,6 +150,27 @@ task automatic stream_run(cist_lbist_tb_run_cfg cfg, string what, int valid_gap,
   tb_check(tb.env.tester.errors == errors_before, $sformatf("%s: tester errors", what));
   tb.env.apb.expect_read(REG_IRQ_STATUS, 32'h1, 32'hFFFF_FFFF, {what, ": IRQ_STATUS"});
   tb.env.apb.write(REG_IRQ_STATUS, 32'h1);
+endtask
+
+// Program, start, stream every beat with the given stalls, wait for the end
+// and compare every output beat with the model
+task automatic stream_run(cist_lbist_tb_run_cfg cfg, string what, int valid_gap, int ready_gap,
+                          int max_gap);
+  int errors_before;
+
+  setup_run(cfg);
+  model.random_run(header_mask, header_train, header_dom, beats_in);
+  beats_out.delete();
+  tb.env.tester.load(beats_in, beats_out);
+  tb.env.tester.set_stalls(valid_gap, ready_gap, max_gap);
+  errors_before = tb.env.tester.errors;
+
+  start_run();
+  fork
+    predict_at_grant(cfg);
+    tb.env.tester.run(run_timeout(cfg, valid_gap + ready_gap, max_gap));
+  join
+  finish_run(cfg, what, errors_before);
   $display("%s: %s mode %0d I %0d, %0d beats, %0d shift and %0d capture pulses in the model", what,
            cfg.describe(), cfg.mode, cfg.init_beats, beats_in.size(), model.shift_pulses,
            model.capture_pulses);

@@ -48,12 +48,12 @@ module t_byp_stuck #(
   endtask
 
   task automatic diagnose(cist_lbist_tb_run_cfg cfg, int chain, int cell_index, fault_e kind);
-    logic         [31:0] status;
-    int                  per_pattern;
-    int                  expected_at;
-    int                  found;
-    int                  elsewhere;
-    stream_beat_t        seen;
+    int           errors_before;
+    int           per_pattern;
+    int           expected_at;
+    int           found;
+    int           elsewhere;
+    stream_beat_t seen;
 
     setup_run(cfg);
     good = new(cfg);
@@ -63,14 +63,13 @@ module t_byp_stuck #(
     beats_out.delete();
     tb.env.tester.load(beats_in, beats_out);
     tb.env.tester.set_stalls(10, 10, 3);
-    tb.env.start();
+    errors_before = tb.env.tester.errors;
+    start_run();
     fork
       predict_both(cfg);
       tb.env.tester.run(run_timeout(cfg, 20, 3));
     join
-    tb.env.wait_idle(status);
-    tb.env.expect_status(status, STATUS_DONE, "bypass run");
-    void'(tb.env.tester.compare());
+    finish_run(cfg, "bypass run", errors_before);
 
     // Differences from the fault-free unloads, each at the stuck cell's position
     per_pattern = model.beats_per_pattern();
@@ -102,7 +101,6 @@ module t_byp_stuck #(
     $display("%s at chain %0d cell %0d: seen in %0d of %0d unloads at beat %0d of channel %0d",
              kind.name(), chain, cell_index, found, cfg.patterns, expected_at,
              chain % NUM_CHANNELS);
-    tb.env.apb.write(REG_IRQ_STATUS, 32'h1);
   endtask
 
   initial begin

@@ -74,14 +74,14 @@ module t_cmp_cube #(
   endtask
 
   initial begin
-    cist_lbist_tb_run_cfg          cfg;
-    cist_lbist_cube_encoder        encoder;
-    stream_care_t                  cube       [$];
-    stream_beat_t                  loaded     [$];
-    logic                   [31:0] status;
-    int                            care_count;
-    int                            tried;
-    int                            encoded;
+    cist_lbist_tb_run_cfg   cfg;
+    cist_lbist_cube_encoder encoder;
+    stream_care_t           cube          [$];
+    stream_beat_t           loaded        [$];
+    int                     errors_before;
+    int                     care_count;
+    int                     tried;
+    int                     encoded;
 
     tb.begin_test("t_cmp_cube", 64'd31);
     tb.env.power_on();
@@ -117,16 +117,14 @@ module t_cmp_cube #(
       beats_out.delete();
       tb.env.tester.load(beats_in, beats_out);
       tb.env.tester.set_stalls(20, 20, 4);
-      tb.env.start();
+      errors_before = tb.env.tester.errors;
+      start_run();
       fork
         predict_at_grant(cfg);
         tb.env.tester.run(run_timeout(cfg, 40, 4));
         check_loads(cfg);
       join
-      tb.env.wait_idle(status);
-      tb.env.expect_status(status, STATUS_DONE, $sformatf("run %0d", r));
-      void'(tb.env.tester.compare());
-      tb.env.apb.write(REG_IRQ_STATUS, 32'h1);
+      finish_run(cfg, $sformatf("run %0d", r), errors_before);
       $display("run %0d: L %0d I %0d, %0d variables, %0d of %0d cubes encoded", r, cfg.chain_len,
                cfg.init_beats, encoder.num_variables(), encoder.cubes_encoded, encoder.cubes_tried);
     end

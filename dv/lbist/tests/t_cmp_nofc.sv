@@ -33,9 +33,8 @@ module t_cmp_nofc #(
   endtask
 
   task automatic fixed_run(int chain_len, int patterns, int init_beats, int settle, string what);
-    cist_lbist_tb_run_cfg        cfg;
-    logic                 [31:0] status;
-    int                          errors_before;
+    cist_lbist_tb_run_cfg cfg;
+    int                   errors_before;
 
     cfg = stream_cfg(MODE_COMPRESSION, chain_len, patterns, init_beats, settle);
     cfg.shift_div = 0;
@@ -48,16 +47,12 @@ module t_cmp_nofc #(
     tb.env.tester.load(beats_in, beats_out);
     errors_before = tb.env.tester.errors;
 
-    tb.env.start();
+    start_run();
     fork
       predict_at_grant(cfg);
       fixed_schedule(cfg);
     join
-    tb.env.wait_idle(status);
-    tb.env.expect_status(status, STATUS_DONE, what);
-    void'(tb.env.tester.compare());
-    tb_check(tb.env.tester.errors == errors_before, $sformatf("%s: tester errors", what));
-    tb.env.apb.write(REG_IRQ_STATUS, 32'h1);
+    finish_run(cfg, what, errors_before);
     $display("%s: H %0d I %0d L %0d S %0d, %0d beats on the fixed schedule, trains %p", what,
              model.header_beats, cfg.init_beats, cfg.chain_len, cfg.settle, beats_in.size(),
              header_train);

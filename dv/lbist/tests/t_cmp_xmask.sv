@@ -40,12 +40,11 @@ module t_cmp_xmask #(
   endfunction
 
   initial begin
-    cist_lbist_tb_run_cfg        cfg;
-    int                          per_pattern;
-    int                          xs;
-    int                          shown_cell;
-    int                          hidden_cell;
-    logic                 [31:0] status;
+    cist_lbist_tb_run_cfg cfg;
+    int                   per_pattern;
+    int                   xs;
+    int                   shown_cell;
+    int                   hidden_cell;
 
     tb.begin_test("t_cmp_xmask", 64'd41);
     tb.env.power_on();
@@ -73,13 +72,12 @@ module t_cmp_xmask #(
     beats_out.delete();
     tb.env.tester.load(beats_in, beats_out);
     tb.env.tester.set_stalls(15, 15, 3);
-    tb.env.start();
+    start_run();
     fork
       predict_at_grant(cfg);
       tb.env.tester.run(run_timeout(cfg, 30, 3));
     join
-    tb.env.wait_idle(status);
-    tb.env.expect_status(status, STATUS_DONE, "run");
+    finish_run(cfg, "run", 0);
 
     // The model must see the X exactly where the mask lets it through
     per_pattern = model.beats_per_pattern();
@@ -94,8 +92,8 @@ module t_cmp_xmask #(
         tb_check(xs == 0, $sformatf("pattern %0d: %0d unknown output bits behind the mask", p, xs));
     end
 
-    // Every known bit equal, and every X shown as X where the simulator has four states
-    void'(tb.env.tester.compare());
+    // Known bits were compared above, and unknown ones as X where the
+    // simulator has four states
     $display("X cells in chains %0d and %0d, shown in patterns %b, %s", SHOWN_CHAIN, HIDDEN_CHAIN,
              SHOWN,
              tb.env.tester.four_state ? "X compared as X" : "two states, X bits not compared");
