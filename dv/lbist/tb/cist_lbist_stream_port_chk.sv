@@ -102,14 +102,16 @@ module cist_lbist_stream_port_chk #(
   logic                  flush;
   logic                  unsure;
 
-  assign in_move  = sin_valid_i && sin_ready_o;
+  assign in_move = sin_valid_i && sin_ready_o;
   assign out_move = sout_valid_o && sout_ready_i;
-  assign revoke   = part_req_o && part_iso_o && !part_gnt_i;
+  assign revoke = part_req_o && part_iso_o && !part_gnt_i;
 
-  // Once the unload pass has been sent the release is under way and ignores
-  // an abort or revoke, and the rule does not say whether the beats still in
-  // the output FIFO are flushed, so the count of that run is not checked.
-  assign flush    = !rst_ni || (abort_pending || revoke) && !(streaming && beats_in >= run_beats);
+  // An abort always flushes the stream, also after the unload pass has been
+  // sent while output beats are still owed. A revoke once the unload pass
+  // has been sent falls within the release, which ignores it, and the rule
+  // does not say whether the owed beats are still delivered, so the count of
+  // that run is not checked.
+  assign flush = !rst_ni || abort_pending || revoke && !(streaming && beats_in >= run_beats);
 
   // Streaming runs only, with the settings they started with
   always @(posedge clk_i) begin
@@ -139,7 +141,7 @@ module cist_lbist_stream_port_chk #(
               * (longint'(HEADER_BEATS) + init_beats_q + chain_len_q + 2);
       end else if (flush) begin
         flushed <= 1'b1;
-      end else if (abort_pending || revoke) begin
+      end else if (revoke) begin
         unsure <= 1'b1;
       end
     end

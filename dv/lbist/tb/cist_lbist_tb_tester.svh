@@ -29,6 +29,8 @@ class cist_lbist_tb_tester #(
   longint      take_edge         [$];
 
   longint      edge_count;
+  realtime     quarter;
+  int          take_limit;
   bit          stop;
   int          errors;
   int          four_state;
@@ -41,11 +43,18 @@ class cist_lbist_tb_tester #(
     valid_gap_percent = 0;
     ready_gap_percent = 0;
     max_gap = 4;
+    take_limit = -1;
     four_state = (probe === 1'bx);
   endfunction
 
-  // Edge counter, started once by the test
+  // Period measured and edge counter started, once by the test
   task automatic start();
+    realtime rise;
+    @(posedge vif.clk);
+    rise = $realtime;
+    @(posedge vif.clk);
+    quarter = ($realtime - rise) / 4;
+    edge_count = 2;
     fork
       forever begin
         @(posedge vif.clk);
@@ -87,9 +96,10 @@ class cist_lbist_tb_tester #(
   // --------------------------------------------------------------------------
   // Flow-controlled run
   // --------------------------------------------------------------------------
-  // Both sides act at the falling edge. The registered ready and valid seen
-  // there are what the next rising edge samples, so a transfer is booked
-  // against that edge when the tester drives its side.
+  // Both sides drive at the falling edge and sample the design a quarter
+  // period later, because the stream outputs are formed in the cycle (ready
+  // also from the grant). A transfer is booked against the next rising edge.
+  // With take_limit set, output beats stop being taken after that many.
   task automatic run(longint timeout_cycles);
     longint start = edge_count;
     int     next = 0;
@@ -98,7 +108,7 @@ class cist_lbist_tb_tester #(
     bit     holding = 1'b0;
 
     stop = 1'b0;
-    while (next < to_send.size() || received.size() < to_send.size()) begin
+    while (next < to_send.size() || received.size() < outputs_wanted()) begin
       @(negedge vif.clk);
       if (stop) break;
       if (edge_count - start > timeout_cycles) begin
@@ -122,27 +132,35 @@ class cist_lbist_tb_tester #(
       end
       vif.sin_valid = holding;
       vif.sin_data  = holding ? to_send[next] : beat_t'($urandom);
-      if (holding && vif.sin_ready === 1'b1) begin
-        accept_edge.push_back(edge_count + 1);
-        next++;
-        holding = 1'b0;
-      end
 
       // Output side
       if (out_gap == 0 && $urandom_range(99) < ready_gap_percent)
         out_gap = $urandom_range(max_gap, 1);
       if (out_gap > 0) out_gap--;
-      vif.sout_ready = (out_gap == 0);
+      vif.sout_ready = (out_gap == 0) && (take_limit < 0 || received.size() < take_limit);
+
+      #(quarter);
+      if (holding && vif.sin_ready === 1'b1) begin
+        accept_edge.push_back(edge_count + 1);
+        next++;
+        holding = 1'b0;
+      end
       take_if_offered();
     end
 
-    if (stop) begin
+    if (stop || take_limit >= 0) begin
+      @(negedge vif.clk);
       vif.sin_valid  = 1'b0;
       vif.sout_ready = 1'b0;
       return;
     end
     idle_watch(16);
   endtask
+
+  function int outputs_wanted();
+    if (take_limit >= 0 && take_limit < to_send.size()) return take_limit;
+    return to_send.size();
+  endfunction
 
   // Output taken at the coming edge when offered and ready
   function void take_if_offered();
@@ -159,6 +177,7 @@ class cist_lbist_tb_tester #(
       @(negedge vif.clk);
       vif.sin_valid  = 1'b0;
       vif.sout_ready = 1'b1;
+      #(quarter);
       take_if_offered();
     end
     if (received.size() > extra)
@@ -173,6 +192,7 @@ class cist_lbist_tb_tester #(
       vif.sout_ready = 1'b0;
       vif.sin_valid  = next < to_send.size();
       vif.sin_data   = vif.sin_valid ? to_send[next] : '0;
+      #(quarter);
       if (vif.sin_valid && vif.sin_ready === 1'b1) begin
         accept_edge.push_back(edge_count + 1);
         next++;
@@ -204,6 +224,7 @@ class cist_lbist_tb_tester #(
       @(negedge vif.clk);
       vif.sin_valid  = 1'b0;
       vif.sout_ready = 1'b1;
+      #(quarter);
       if (vif.sin_ready !== 1'b0)
         error($sformatf(
               "ready high before the first beat's edge %0d at edge %0d", first_edge, edge_count + 1
@@ -215,6 +236,7 @@ class cist_lbist_tb_tester #(
       @(negedge vif.clk);
       vif.sin_valid = 1'b1;
       vif.sin_data  = to_send[n];
+      #(quarter);
       if (vif.sin_ready !== 1'b1)
         error($sformatf("beat %0d not accepted at edge %0d", n, edge_count + 1));
       accept_edge.push_back(edge_count + 1);
@@ -230,6 +252,7 @@ class cist_lbist_tb_tester #(
         @(negedge vif.clk);
         vif.sin_valid = 1'b0;
         vif.sin_data  = beat_t'($urandom);
+        #(quarter);
         if (vif.sin_ready !== 1'b0)
           error($sformatf(
                 "ready high in an idle cycle after pattern %0d at edge %0d",
@@ -243,6 +266,7 @@ class cist_lbist_tb_tester #(
     repeat (cist_lbist_ref_pkg::STREAM_LATENCY + 2) begin
       @(negedge vif.clk);
       vif.sin_valid = 1'b0;
+      #(quarter);
       if (vif.sin_ready !== 1'b0)
         error($sformatf("ready high after the last beat at edge %0d", edge_count + 1));
       take_if_offered();

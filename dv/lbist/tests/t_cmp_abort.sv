@@ -87,12 +87,80 @@ module t_cmp_abort #(
     stream_run(cfg, {what, ", run after the abort"}, 10, 10, 3);
   endtask
 
+  // Every input beat sent and the last shift pulse given, four output beats
+  // still owed: the abort flushes them and the run ends ABORTED, not DONE
+  task automatic abort_owed(mode_e mode, string what);
+    cist_lbist_tb_run_cfg        cfg;
+    logic                 [31:0] status;
+    longint                      abort_edge;
+    int                          owed;
+
+    cfg = stream_cfg(mode, 10, 2, 1, 2);
+    random_headers(cfg, 10);
+    setup_run(cfg);
+    model.random_run(header_mask, header_train, header_dom, beats_in);
+    beats_out.delete();
+    tb.env.tester.load(beats_in, beats_out);
+    tb.env.tester.set_stalls(10, 10, 3);
+    owed = 4;
+    tb.env.tester.take_limit = beats_in.size() - owed;
+    tb.env.start();
+    fork
+      predict_at_grant(cfg);
+      tb.env.tester.run(run_timeout(cfg, 20, 3));
+    join
+    tb.env.tester.take_limit = -1;
+    tb_check(
+        tb.env.tester.accept_edge.size() == beats_in.size(), $sformatf(
+        "%s: %0d of %0d beats accepted", what, tb.env.tester.accept_edge.size(), beats_in.size()));
+
+    // Release under way from the last shift pulse, beats still in the FIFO
+    while (tb.scan_en !== 1'b0) @(negedge tb.clk);
+    tb.env.cycles(3);
+    tb_check(tb.stream.sout_valid === 1'b1, $sformatf("%s: no owed beat offered", what));
+    tb.env.abort();
+    abort_edge = tb.env.apb.last_edge;
+    fork
+      watch_quiet(abort_edge + 1, what);
+      begin
+        tb.stream.sout_ready = 1'b1;
+        repeat (30) begin
+          @(negedge tb.clk);
+          #(tb.env.tester.quarter);
+          tb.env.tester.take_if_offered();
+        end
+        tb.stream.sout_ready = 1'b0;
+      end
+    join
+    tb_check(tb.env.tester.received.size() == beats_in.size() - owed, $sformatf(
+             "%s: %0d output beats taken after the abort",
+             what,
+             tb.env.tester.received.size() - (beats_in.size() - owed)
+             ));
+    tb.env.wait_idle(status);
+    tb.env.expect_status(status, (32'h1 << ST_ABORTED) | (32'h1 << ST_PART_FREE), {
+                         what, " after an abort with beats owed"});
+    tb.env.apb.expect_read(REG_IRQ_STATUS, 32'h1, 32'hFFFF_FFFF, {what, ": IRQ_STATUS"});
+    tb.env.apb.write(REG_IRQ_STATUS, 32'h1);
+
+    // The beats taken before the abort are still the model's
+    tb.env.tester.expected = tb.env.tester.expected[0:beats_in.size()-owed-1];
+    tb.env.tester.expected_known = tb.env.tester.expected_known[0:beats_in.size()-owed-1];
+    void'(tb.env.tester.compare());
+
+    cfg = stream_cfg(mode, 8, 2, 0, 1);
+    random_headers(cfg, 10);
+    stream_run(cfg, {what, ", run after the abort"}, 10, 10, 3);
+  endtask
+
   initial begin
     tb.begin_test("t_cmp_abort", 64'd71);
     tb.env.power_on();
     tb.env.tester.start();
     abort_full(MODE_COMPRESSION, "compression");
     abort_full(MODE_BYPASS, "bypass");
+    abort_owed(MODE_COMPRESSION, "compression, beats owed");
+    abort_owed(MODE_BYPASS, "bypass, beats owed");
     tb_finish();
   end
 
