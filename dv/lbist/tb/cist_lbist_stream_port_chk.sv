@@ -15,7 +15,10 @@ module cist_lbist_stream_port_chk #(
     input logic        penable_i,
     input logic        pwrite_i,
     input logic [11:0] paddr_i,
+    // Only the command and setting fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [31:0] pwdata_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic        pready_o,
     input logic        pslverr_o,
     input logic        part_req_o,
@@ -31,8 +34,8 @@ module cist_lbist_stream_port_chk #(
   // ==========================================================================
   // Settings
   // ==========================================================================
-  localparam int OUTPUT_DEPTH = 6;
-  localparam int LATENCY = 3;
+  localparam longint unsigned OUTPUT_DEPTH = 6;
+  localparam longint unsigned LATENCY = 3;
   localparam int HEADER_BEATS = (NUM_CHAINS + 2 + NUM_DOMAINS + NUM_CHANNELS - 1) / NUM_CHANNELS;
   localparam int GROUP = NUM_CHAINS / NUM_CHANNELS;
 
@@ -85,7 +88,6 @@ module cist_lbist_stream_port_chk #(
   longint unsigned       beats_out;
   longint unsigned       per_pattern;
   longint unsigned       run_beats;
-  logic            [1:0] run_mode;
   logic                  streaming;
   logic                  flushed;
   logic                  scan_seen;
@@ -118,7 +120,6 @@ module cist_lbist_stream_port_chk #(
     if (!sys_rst_ni) begin
       req_q         <= 1'b0;
       streaming     <= 1'b0;
-      run_mode      <= '0;
       per_pattern   <= 0;
       run_beats     <= 0;
       flushed       <= 1'b0;
@@ -128,17 +129,17 @@ module cist_lbist_stream_port_chk #(
       req_q         <= part_req_o;
       abort_pending <= abort_write && (part_req_o || part_iso_o);
       if (part_req_o && !req_q) begin
-        run_mode <= mode_q;
         streaming <= (mode_q == MODE_COMPRESSION) || (mode_q == MODE_BYPASS);
         flushed <= 1'b0;
         unsure <= 1'b0;
         if (mode_q == MODE_BYPASS) per_pattern <= longint'(GROUP) * (longint'(chain_len_q) + 2);
-        else per_pattern <= longint'(HEADER_BEATS) + init_beats_q + chain_len_q + 2;
+        else
+          per_pattern <= longint'(HEADER_BEATS) + longint'(init_beats_q) + longint'(chain_len_q) + 2;
         if (mode_q == MODE_BYPASS)
           run_beats <= (longint'(pattern_count_q) + 1) * longint'(GROUP) * (longint'(chain_len_q) + 2);
         else
           run_beats <= (longint'(pattern_count_q) + 1)
-              * (longint'(HEADER_BEATS) + init_beats_q + chain_len_q + 2);
+              * (longint'(HEADER_BEATS) + longint'(init_beats_q) + longint'(chain_len_q) + 2);
       end else if (flush) begin
         flushed <= 1'b1;
       end else if (revoke) begin
@@ -293,10 +294,10 @@ module cist_lbist_stream_port_chk #(
 
   always @(posedge clk_i) begin
     if (sys_rst_ni === 1'b1) begin
-      if (fifo_full === 1'b1) fifo_full_count++;
-      if (input_gap === 1'b1) input_gap_count++;
-      if (output_stall === 1'b1) output_stall_count++;
-      if (flush_outstanding === 1'b1) flush_outstanding_count++;
+      if (fifo_full === 1'b1) fifo_full_count <= fifo_full_count + 1;
+      if (input_gap === 1'b1) input_gap_count <= input_gap_count + 1;
+      if (output_stall === 1'b1) output_stall_count <= output_stall_count + 1;
+      if (flush_outstanding === 1'b1) flush_outstanding_count <= flush_outstanding_count + 1;
     end
   end
 
