@@ -28,6 +28,9 @@ module cist_lbist_resp
   localparam int HDR_TRAIN = NUM_CHAINS;
   localparam int HDR_DOMAINS = NUM_CHAINS + TRAIN_W;
   localparam int SNAP_COUNT_W = $clog2(SNAP_DEPTH + 1);
+  localparam int SNAP_SLOTS = SNAP_DEPTH + 1;
+  localparam int SLOT_COUNT_W = $clog2(SNAP_SLOTS + 1);
+  localparam logic [SLOT_COUNT_W-1:0] SNAP_LIMIT = SLOT_COUNT_W'(SNAP_DEPTH);
 
   // ==========================================================================
   // Scan-out registers
@@ -169,24 +172,31 @@ module cist_lbist_resp
   logic                    snap_empty;
   logic                    snap_push;
   logic                    snap_pop;
+  logic                    snap_drop;
   logic [      MISR_W-1:0] snap_data;
-  logic [SNAP_COUNT_W-1:0] snap_count;
+  logic [SLOT_COUNT_W-1:0] snap_count;
+  logic                    slots_full;
   logic                    snap_overflow_q;
+
+  // The FIFO has one slot beyond SNAP_DEPTH, so a pop on a full FIFO makes
+  // room for a push in the same cycle. The shared FIFO refuses a push at its
+  // own full count even when it pops.
+  assign snap_full = (snap_count == SNAP_LIMIT);
+  assign snap_pop  = stat.snap_pop && !snap_empty;
+  assign snap_push = resp.snap_take && (!snap_full || snap_pop);
+  assign snap_drop = resp.snap_take && snap_full && !snap_pop;
 
   // A take in the cycle of a load's last pulse must see that pulse, so the
   // value the MISR takes at this edge is pushed.
-  assign snap_push = resp.snap_take && !snap_full;
-  assign snap_pop  = stat.snap_pop && !snap_empty;
-
   cist_fifo #(
       .WIDTH(MISR_W),
-      .DEPTH(SNAP_DEPTH)
+      .DEPTH(SNAP_SLOTS)
   ) u_snap_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni && !resp.run_start),
       .push_i (snap_push),
       .wdata_i(misr_next),
-      .full_o (snap_full),
+      .full_o (slots_full),
       .pop_i  (snap_pop),
       .rdata_o(snap_data),
       .empty_o(snap_empty),
@@ -196,13 +206,17 @@ module cist_lbist_resp
   always_ff @(posedge clk_i) begin
     if (!rst_ni || resp.run_start) begin
       snap_overflow_q <= 1'b0;
-    end else if (resp.snap_take && snap_full) begin
+    end else if (snap_drop) begin
       snap_overflow_q <= 1'b1;
     end
   end
 
-  assign stat.snap_count    = snap_count;
+  assign stat.snap_count    = SNAP_COUNT_W'(snap_count);
   assign stat.snap_overflow = snap_overflow_q;
   assign stat.snap_head     = snap_empty ? '0 : snap_data;
+
+  // The count stops at SNAP_DEPTH, one short of the FIFO's own full
+  logic unused_slots;
+  assign unused_slots = slots_full;
 
 endmodule

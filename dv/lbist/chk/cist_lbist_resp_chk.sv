@@ -77,11 +77,13 @@ module cist_lbist_resp_chk
   logic [      MISR_W-1:0] seed_q;
   logic [SNAP_COUNT_W-1:0] snap_count_q;
   logic                    snap_pop_q;
+  logic                    snap_overflow_q;
 
   always_ff @(posedge clk_i) begin
-    seed_q       <= misr_seed;
-    snap_count_q <= snap_count;
-    snap_pop_q   <= snap_pop;
+    seed_q          <= misr_seed;
+    snap_count_q    <= snap_count;
+    snap_pop_q      <= snap_pop;
+    snap_overflow_q <= snap_overflow;
   end
 
   a_misr_seed :
@@ -131,9 +133,22 @@ module cist_lbist_resp_chk
 
   a_snap_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    snap_take && snap_full && !run_start |=> snap_overflow
-      && (snap_count == snap_count_q - SNAP_COUNT_W'(snap_pop_q)))
+    snap_take && snap_full && !snap_pop && !run_start |=> snap_overflow
+      && (snap_count == snap_count_q))
   else $error("%m: push into a full snapshot FIFO not dropped and flagged");
+
+  // A pop makes room for a push in the same cycle
+  a_snap_pop_and_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snap_take && snap_full && snap_pop && !run_start |=> (snap_count == snap_count_q)
+      && (snap_overflow == snap_overflow_q))
+  else $error("%m: pop and push on a full snapshot FIFO did not both take effect");
+
+  a_snap_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snap_take && !snap_full && !run_start |=> (snap_overflow == snap_overflow_q)
+      && (snap_count == snap_count_q + 1'b1 - SNAP_COUNT_W'(snap_pop_q && (snap_count_q != '0))))
+  else $error("%m: snapshot not pushed");
 
   a_snap_overflow_sticky :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
