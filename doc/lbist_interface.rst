@@ -110,7 +110,10 @@ listed below.
    ===================  =====  ===============  ==============================================================
 
 Every output comes straight from a register except ``part_clk_o``,
-``pready_o``, ``sin_ready_o``, ``sout_valid_o`` and ``sout_data_o``. The
+``pready_o``, ``prdata_o``, ``pslverr_o``, ``sin_ready_o``, ``sout_valid_o``
+and ``sout_data_o``. The APB outputs are selected in the access cycle from
+registers, because reads and write checks use the values held before the
+completing edge at zero wait states (section 10.1). The
 stream outputs are formed in the cycle from registers and the two resets,
 because ready must fall while the input stage is blocked and still allow one
 beat per cycle, and both must be low from the first cycle of a reset. Their
@@ -723,7 +726,9 @@ below.
    Revoke, abort or ``rst_ni`` during a release      ignored, the release in progress continues
    Register write in the cycle the run ends          judged by BUSY before the completing edge
    STATUS read in the cycle the run ends             returns the value before the completing edge
-   SNAP_POP while a snapshot is pushed               both take effect, the pop removes the oldest entry
+   SNAP_POP while a snapshot is pushed               both take effect on a FIFO that is not empty, the pop removes the
+                                                     oldest entry. On a full FIFO the push is not dropped
+   SNAP_POP while a snapshot is pushed, FIFO empty   the pushed entry stays, the pop has no effect
    SNAP_POP on an empty FIFO                         no effect
    ================================================  ======================================================================
 
