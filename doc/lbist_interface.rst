@@ -113,14 +113,14 @@ Every output comes straight from a register except ``part_clk_o``,
 ``pready_o``, ``prdata_o``, ``pslverr_o``, ``sin_ready_o``, ``sout_valid_o``
 and ``sout_data_o``. The APB outputs are selected in the access cycle from
 registers, because reads and write checks use the values held before the
-completing edge at zero wait states (section 10.1). The
-stream outputs are formed in the cycle from registers and the two resets,
-because ready must fall while the input stage is blocked and still allow one
-beat per cycle, and both must be low from the first cycle of a reset. Their
-only path from another input port runs from ``part_gnt_i`` to
-``sin_ready_o``, because a revoke withholds the shift grant in the cycle it
-is sampled. A beat taken in that cycle is flushed. ``part_clk_en_i`` reaches the
-clock gates without a register while the system owns the partition.
+completing edge at zero wait states (section 10.1). The stream outputs are
+formed in the cycle from registers and the two resets, because ready must
+fall while the input stage is blocked and still allow one beat per cycle,
+and both must be low from the first cycle of a reset. Of these outputs only
+``sin_ready_o`` has a path from another input port, ``part_gnt_i``, because
+a revoke withholds the shift grant in the cycle it is sampled. A beat taken
+in that cycle is flushed. ``part_clk_en_i`` reaches the clock gates without a
+register while the system owns the partition.
 
 Timing in this document counts ``clk_i`` rising edges. A signal that changes
 "at edge e" holds its new value in the cycle that follows edge e and is first
