@@ -16,7 +16,10 @@ GATE_NETLIST_NOWRAP := build/synth/clusters$(GATE_CLUSTERS)-nowrapper/cist_top.v
 
 GATE_TIMEOUT ?= 1800
 
-gate_files = $(GATE_SIM_FLAGS) -DCIST_NETLIST $(GATE_CELLS) $(1) -f $(MACRO_F) -f dv/tests/tb.f
+# The kit's cell models already hold the clock gate cell, so our own model of
+# it stays out
+gate_files = $(GATE_SIM_FLAGS) -DCIST_NETLIST $(GATE_CELLS) $(1) \
+             $(filter-out %/ICGx1_ASAP7_75t_R.sv,$(MACRO_MODELS)) -f dv/tests/tb.f
 
 # ============================================================================
 # Netlists
