@@ -23,8 +23,11 @@ module t_cmp_cube #(
   `include "cist_lbist_stream_steps.svh"
 
   // L, P, I of each run
-  localparam int NUM_RUNS = 3;
-  localparam int RUNS[NUM_RUNS][3] = '{'{40, 7, 8}, '{24, 7, 10}, '{12, 5, 15}};
+  // L, P, I of each run. Without initialisation beats the cells near the
+  // scan-out end depend on few channel bits, so many cubes cannot be
+  // encoded; that run is counted apart from the rate check.
+  localparam int NUM_RUNS = 4;
+  localparam int RUNS[NUM_RUNS][3] = '{'{40, 7, 8}, '{24, 7, 10}, '{12, 5, 15}, '{16, 7, 0}};
 
   // The cube of each load, empty where it could not be encoded
   stream_care_t cubes             [$][$];
@@ -76,18 +79,22 @@ module t_cmp_cube #(
   initial begin
     cist_lbist_tb_run_cfg   cfg;
     cist_lbist_cube_encoder encoder;
-    stream_care_t           cube          [$];
-    stream_beat_t           loaded        [$];
+    stream_care_t           cube            [$];
+    stream_beat_t           loaded          [$];
     int                     errors_before;
     int                     care_count;
     int                     tried;
     int                     encoded;
+    int                     tried_no_init;
+    int                     encoded_no_init;
 
     tb.begin_test("t_cmp_cube", 64'd31);
     tb.env.power_on();
     tb.env.tester.start();
-    tried   = 0;
-    encoded = 0;
+    tried           = 0;
+    encoded         = 0;
+    tried_no_init   = 0;
+    encoded_no_init = 0;
 
     for (int r = 0; r < NUM_RUNS; r++) begin
       cfg = stream_cfg(MODE_COMPRESSION, RUNS[r][0], RUNS[r][1], RUNS[r][2], 2);
@@ -111,8 +118,13 @@ module t_cmp_cube #(
         end
         foreach (loaded[n]) beats_in.push_back(loaded[n]);
       end
-      tried += encoder.cubes_tried;
-      encoded += encoder.cubes_encoded;
+      if (cfg.init_beats * NUM_CHANNELS >= 64) begin
+        tried += encoder.cubes_tried;
+        encoded += encoder.cubes_encoded;
+      end else begin
+        tried_no_init += encoder.cubes_tried;
+        encoded_no_init += encoder.cubes_encoded;
+      end
 
       beats_out.delete();
       tb.env.tester.load(beats_in, beats_out);
@@ -131,11 +143,12 @@ module t_cmp_cube #(
 
     // Most cubes must encode; an inconsistent system is not a failure in itself
     $display("MEASURE cube_encoded %0d/%0d", encoded, tried);
+    $display("MEASURE cube_encoded_no_init %0d/%0d", encoded_no_init, tried_no_init);
     $display("%0d loads and %0d care bits confirmed in the partition", loads_checked,
              care_bits_checked);
     tb_check(encoded * 10 >= tried * 9, $sformatf("only %0d of %0d cubes encoded", encoded, tried));
-    tb_check(loads_checked == encoded, $sformatf(
-             "%0d loads checked, %0d cubes encoded", loads_checked, encoded));
+    tb_check(loads_checked == encoded + encoded_no_init, $sformatf(
+             "%0d loads checked, %0d cubes encoded", loads_checked, encoded + encoded_no_init));
     tb_finish();
   end
 
