@@ -444,8 +444,10 @@ The compression and bypass tests are listed below. Each runs as the check
    ``t_cmp_abort``         six beats in with the output held not ready, no seventh accepted, abort, ready and
                            valid low until the partition is free, ABORTED, then a new run equal to the model
                            from its first beat. Then an abort after the last shift pulse with four output
-                           beats owed: none of them offered, ABORTED without DONE, and again a new run. Both
-                           in compression and in bypass mode
+                           beats owed: none of them offered, ABORTED without DONE, and again a new run. Then
+                           a revoke mid-stream: ready and valid low from the edge after it, the beats taken
+                           before it equal to the model, REVOKED, and a new run. All in compression and in
+                           bypass mode
    ``t_cmp_reset``         ``rst_ni`` alone mid-stream, ready and valid low in and after the reset, registers
                            lost, then a new run equal to the model, in compression and in bypass mode
    ``t_cmp_modes``         LBIST, compression, bypass, compression, LBIST with a wrong golden and LBIST, each

@@ -153,6 +153,55 @@ module t_cmp_abort #(
     stream_run(cfg, {what, ", run after the abort"}, 10, 10, 3);
   endtask
 
+  // The system drops grant mid-stream: the stream is flushed and quiet, the
+  // run ends REVOKED, and the next run starts aligned
+  task automatic revoke_midway(mode_e mode, int after, string what);
+    cist_lbist_tb_run_cfg        cfg;
+    logic                 [31:0] status;
+    int                          revokes;
+
+    cfg = stream_cfg(mode, 14, 3, 2, 2);
+    random_headers(cfg, 10);
+    setup_run(cfg);
+    model.random_run(header_mask, header_train, header_dom, beats_in);
+    beats_out.delete();
+    tb.env.tester.load(beats_in, beats_out);
+    tb.env.tester.set_stalls(20, 20, 3);
+    revokes = tb.env.system.revoke_edges.size();
+    tb.env.system.revoke_after = after;
+    tb.env.start();
+    fork
+      predict_at_grant(cfg);
+      tb.env.tester.run(run_timeout(cfg, 40, 3));
+      begin
+        while (tb.env.system.revoke_edges.size() == revokes) @(negedge tb.clk);
+        watch_quiet(tb.env.system.revoke_edges[$] + 1, what);
+        tb.env.tester.stop = 1'b1;
+      end
+    join
+    tb.env.tester.quiet();
+    tb_check(tb.env.tester.accept_edge.size() < beats_in.size(), $sformatf(
+             "%s: every beat went in before the revoke", what));
+    tb.env.wait_idle(status);
+    tb.env.expect_status(status, (32'h1 << ST_REVOKED) | (32'h1 << ST_PART_FREE), {
+                         what, " after the revoke"});
+    tb.env.apb.expect_read(REG_IRQ_STATUS, 32'h1, 32'hFFFF_FFFF, {what, ": IRQ_STATUS"});
+    tb.env.apb.write(REG_IRQ_STATUS, 32'h1);
+
+    // The beats taken before the revoke are still the model's
+    if (tb.env.tester.received.size() > 0) begin
+      tb.env.tester.expected = tb.env.tester.expected[0:tb.env.tester.received.size()-1];
+      tb.env.tester.expected_known = tb.env.tester.expected_known[0:tb.env.tester.received.size()-1];
+    end
+    void'(tb.env.tester.compare());
+    $display("%s: revoked %0d cycles after grant, %0d of %0d beats in, %0d out", what, after,
+             tb.env.tester.accept_edge.size(), beats_in.size(), tb.env.tester.received.size());
+
+    cfg = stream_cfg(mode, 8, 2, 0, 1);
+    random_headers(cfg, 10);
+    stream_run(cfg, {what, ", run after the revoke"}, 10, 10, 3);
+  endtask
+
   initial begin
     tb.begin_test("t_cmp_abort", 64'd71);
     tb.env.power_on();
@@ -161,6 +210,8 @@ module t_cmp_abort #(
     abort_full(MODE_BYPASS, "bypass");
     abort_owed(MODE_COMPRESSION, "compression, beats owed");
     abort_owed(MODE_BYPASS, "bypass, beats owed");
+    revoke_midway(MODE_COMPRESSION, 60, "compression, revoke");
+    revoke_midway(MODE_BYPASS, 150, "bypass, revoke");
     tb_finish();
   end
 
