@@ -495,9 +495,8 @@ bound.
    ``t_byp_long``              pass       pass
    ==========================  =========  =========
 
-The measured figures are given below. The cubes are drawn from each
-simulator's own random numbers, so the run without initialisation beats
-gives a different count in each.
+The measured figures are given below. The encoder draws its cubes and free
+variables from its own generator, so both simulators give the same counts.
 
 .. table:: Measured stream figures
 
@@ -505,8 +504,7 @@ gives a different count in each.
    Figure                                          Value                                Check
    ==============================================  ===================================  =====================
    throughput at SHIFT_DIV 1, output ready         1.000 beats per cycle in and out     ``lbist-throughput``
-   cubes encoded, 8 to 15 initialisation beats     22 of 22, 1,851 care bits confirmed  ``lbist-cmp-cube``
-   cubes encoded, no initialisation beats          1 of 8 (simulator), 4 of 8           ``lbist-cmp-cube``
-                                                   (Verilator)
+   cubes encoded, 8 to 15 initialisation beats     21 of 22, 1,651 care bits confirmed  ``lbist-cmp-cube``
+   cubes encoded, no initialisation beats          0 of 8                               ``lbist-cmp-cube``
    longest bypass load, default size               65,552 shift pulses                  ``lbist-byp-long``
    ==============================================  ===================================  =====================

@@ -325,16 +325,21 @@ class cist_lbist_cube_encoder;
   int chain_len;
   int init_beats;
 
+  // Own generator, so that both simulators draw the same cubes
+  int unsigned state;
+
   // Totals over every encode call
   int cubes_tried;
   int cubes_encoded;
   int care_bits_tried;
 
-  function new(int num_chains, int num_channels, int chain_len, int init_beats);
+  function new(int num_chains, int num_channels, int chain_len, int init_beats,
+               int unsigned seed = 1);
     this.num_chains = num_chains;
     this.num_channels = num_channels;
     this.chain_len = chain_len;
     this.init_beats = init_beats;
+    state = seed | 1;
     if (num_variables() > ENCODER_MAX_VARS)
       $fatal(1, "encoder: %0d variables exceed %0d", num_variables(), ENCODER_MAX_VARS);
   endfunction
@@ -356,9 +361,9 @@ class cist_lbist_cube_encoder;
     cube.delete();
     while (cube.size() < count) begin
       stream_care_t care;
-      care.c = $urandom_range(num_chains - 1);
-      care.i = $urandom_range(chain_lengths[care.c] - 1);
-      care.v = $urandom_range(1);
+      care.c = int'(draw() % num_chains);
+      care.i = int'(draw() % chain_lengths[care.c]);
+      care.v = draw() % 2;
       if (taken.exists(care.c * 4096 + care.i)) continue;
       taken[care.c*4096+care.i] = 1'b1;
       cube.push_back(care);
@@ -421,7 +426,7 @@ class cist_lbist_cube_encoder;
     if (!consistent) return 1'b0;
 
     // Free variables random, pivots back-substituted in reverse order
-    foreach (values[v]) values[v] = $urandom_range(1);
+    foreach (values[v]) values[v] = draw() % 2;
     for (int r = rows.size() - 1; r >= 0; r--) begin
       bit sum = rhs[r];
       values[pivots[r]] = 1'b0;
@@ -467,6 +472,14 @@ class cist_lbist_cube_encoder;
     ring[0] = '0;
     for (int b = 0; b < 64; b++) if (POLY_TAPS[b]) ring[b] ^= top;
     for (int k = 0; k < num_channels; k++) ring[(64*k)/num_channels][beat*num_channels+k] ^= 1'b1;
+  endfunction
+
+  // xorshift32, upper bits
+  function int unsigned draw();
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return state >> 8;
   endfunction
 
   function int lowest_bit(gf2_vector_t row);

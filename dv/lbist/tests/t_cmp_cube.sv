@@ -100,7 +100,7 @@ module t_cmp_cube #(
       cfg = stream_cfg(MODE_COMPRESSION, RUNS[r][0], RUNS[r][1], RUNS[r][2], 2);
       random_headers(cfg, 10);
       setup_run(cfg);
-      encoder = new(NUM_CHAINS, NUM_CHANNELS, cfg.chain_len, cfg.init_beats);
+      encoder = new(NUM_CHAINS, NUM_CHANNELS, cfg.chain_len, cfg.init_beats, 32'(1 + r));
 
       // Cubes from an eighth of the limit up to the limit, half the channel bits
       beats_in.delete();
@@ -114,7 +114,8 @@ module t_cmp_cube #(
         end else begin
           cube.delete();
           cubes.push_back(cube);
-          for (int n = 0; n < cfg.init_beats + cfg.chain_len + 2; n++) loaded.push_back($urandom);
+          for (int n = 0; n < cfg.init_beats + cfg.chain_len + 2; n++)
+          loaded.push_back(stream_beat_t'(encoder.draw()));
         end
         foreach (loaded[n]) beats_in.push_back(loaded[n]);
       end
