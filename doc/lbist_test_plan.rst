@@ -423,6 +423,11 @@ The compression and bypass tests are listed below. Each runs as the check
    ======================  ==================================================================================
    Test                    Checks
    ======================  ==================================================================================
+   ``t_cmp_model``         the stream model and the encoder alone on worked cases: ring step, injection at 3,
+                           4 and 8 channels, header packing, a one-cell compression load whose unload shows
+                           chains 13 to 15 (one of them masked), bypass pass-through and an unknown cell's
+                           single unknown output bit, encoder solutions for single care bits and a refused
+                           inconsistent one, replay of random solutions
    ``t_cmp_stalls``        eleven runs (seven compression, four bypass) under random valid and ready gaps of
                            up to 20 cycles, ``L`` 1 to 33, ``I`` 0 to 15, ``S`` 1 to 15, SHIFT_DIV 0, 2, 3 and
                            15, random headers and chain lengths, every output beat equal to the model. Also
@@ -480,6 +485,7 @@ bound.
    ==========================  =========  =========
    Test                        Simulator  Verilator
    ==========================  =========  =========
+   ``t_cmp_model``             pass       pass
    ``t_cmp_stalls``            pass       pass
    ``t_cmp_stalls``, small     pass       pass
    ``t_cmp_cube``              pass       pass

@@ -6,7 +6,7 @@
 # lbist-NAME-vl in Verilator (underscores of NAME become dashes), on fixed
 # seeds.
 
-STREAM_TESTS := cmp_stalls cmp_cube cmp_xmask cmp_capture cmp_abort cmp_reset cmp_modes \
+STREAM_TESTS := cmp_model cmp_stalls cmp_cube cmp_xmask cmp_capture cmp_abort cmp_reset cmp_modes \
                 cmp_nofc cmp_throughput byp_stuck byp_long
 
 # Tests also run at the smallest size
