@@ -248,8 +248,8 @@ release starts.
    abort                       ``w + 1``, where the CMD write with ABORT completes at edge ``w``
    ==========================  ===============================================================
 
-If a test pulse has reached the partition since grant, the release is as
-follows:
+If a test pulse has reached the partition since grant, a pulse at ``t0``
+included, the release is as follows:
 
 1. At ``t0`` ``scan_en_o`` and ``test_point_en_o`` fall. No test pulse comes
    after ``t0``. A pulse at ``t0`` itself, enabled in the cycle before, still
