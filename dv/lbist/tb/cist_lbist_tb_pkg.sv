@@ -869,7 +869,7 @@ package cist_lbist_tb_pkg;
 
       pulsed = 1'b0;
       if (when == CUT_AFTER)
-        for (longint e = g + 1; e < t0; e++) if (trace.at(e).pulses != 0) pulsed = 1'b1;
+        for (longint e = g + 1; e <= t0; e++) if (trace.at(e).pulses != 0) pulsed = 1'b1;
       if (when == CUT_AFTER && t0 > g + 3) void'(check_run_timing(cfg, t0));
       if (when == CUT_GRANT)
         expect_at(g + 1, {what, ": part_iso_o after an abort at grant"}, trace.at(g + 1).iso, 1'b0);
