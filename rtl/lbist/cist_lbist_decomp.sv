@@ -82,6 +82,12 @@ module cist_lbist_decomp
     end
   end
 
+  // With one chain per channel no chain is fed from another
+  if (NUM_CHAINS == NUM_CHANNELS) begin : g_no_tail
+    logic unused_chain_out;
+    assign unused_chain_out = ^resp.chain_out;
+  end
+
   // ==========================================================================
   // Scan-in registers
   // ==========================================================================
