@@ -722,6 +722,8 @@ below.
    Abort after the last shift pulse, LBIST           ignored, the compare completes
    Abort after the last shift pulse, compression     the release continues unchanged, the stream is flushed and the run
    or bypass (output beats still outstanding)        ends with ABORTED and RUN_END instead of DONE
+   Grant falls after the last shift pulse,           no revoke, the release continues and the outstanding output beats
+   compression or bypass                             are delivered, the run ends with DONE
    ``rst_ni`` during a release                       the release continues unchanged
    Revoke, abort or ``rst_ni`` during a release      ignored, the release in progress continues
    Register write in the cycle the run ends          judged by BUSY before the completing edge
