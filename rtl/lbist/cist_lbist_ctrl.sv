@@ -56,13 +56,23 @@ module cist_lbist_ctrl
   // Mode and run lengths
   // ==========================================================================
 
+  // The mode is copied at start, because its decode in the register file
+  // fans out to every unit and would add its buffer tree to the counter paths
   logic lbist;
   logic compress;
   logic stream;
 
-  assign lbist    = (cfg.mode == MODE_LBIST);
-  assign compress = (cfg.mode == MODE_COMPRESS);
-  assign stream   = !lbist;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lbist    <= 1'b1;
+      compress <= 1'b0;
+    end else if (cfg.start) begin
+      lbist    <= (cfg.mode == MODE_LBIST);
+      compress <= (cfg.mode == MODE_COMPRESS);
+    end
+  end
+
+  assign stream = !lbist;
 
   // Fixed for the whole run, because the configuration is locked while busy
   logic [COUNT_W-1:0] load_last_q;
@@ -166,7 +176,7 @@ module cist_lbist_ctrl
     kind_d  = kind_q;
     count_d = count_q;
     if (state_q == ST_IDLE) begin
-      kind_d  = first_kind;
+      kind_d  = (cfg.mode == MODE_COMPRESS) ? BEAT_HEADER : BEAT_SHIFT;
       count_d = '0;
     end else if (step) begin
       count_d = count_q + 1'b1;
@@ -287,6 +297,14 @@ module cist_lbist_ctrl
   // Loads and pulses
   // ==========================================================================
 
+  // The sums are formed apart from their enables, which arrive late through
+  // the grant and the stream handshake and are kept out of the carry chains.
+  logic [LOADS_W-1:0] loads_next;
+  logic [COUNT_W-1:0] accepted_next;
+
+  assign loads_next    = loads_done_q + 1'b1;
+  assign accepted_next = accepted_q + 1'b1;
+
   // The pulse of a grant comes in the next cycle, so the flags of the last
   // grant of a load mark that pulse.
   always_ff @(posedge clk_i) begin
@@ -295,10 +313,10 @@ module cist_lbist_ctrl
       last_pulse_q  <= 1'b0;
       final_pulse_q <= 1'b0;
     end else begin
-      if (state_q == ST_IDLE) begin
+      if (cfg.start) begin
         loads_done_q <= '0;
       end else if (load_end) begin
-        loads_done_q <= loads_done_q + 1'b1;
+        loads_done_q <= loads_next;
       end
       last_pulse_q  <= load_end;
       final_pulse_q <= load_end && is_unload;
@@ -324,7 +342,7 @@ module cist_lbist_ctrl
       if (state_q == ST_IDLE || (load_end && !is_unload)) begin
         accepted_q <= '0;
       end else if (beat.in_accept) begin
-        accepted_q <= accepted_q + 1'b1;
+        accepted_q <= accepted_next;
       end
       if (state_q == ST_IDLE || flush_d) begin
         pending_q <= '0;
