@@ -21,6 +21,28 @@ module cist_lbist_decomp
 );
 
   // ==========================================================================
+  // Mode flags
+  // ==========================================================================
+
+  // The mode is copied every cycle to take the register file's decode off the
+  // per-chain selects. Software writes it at least two cycles before a start.
+  logic lbist_q;
+  logic compress_q;
+  logic bypass_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lbist_q    <= 1'b0;
+      compress_q <= 1'b0;
+      bypass_q   <= 1'b0;
+    end else begin
+      lbist_q    <= (cfg.mode == MODE_LBIST);
+      compress_q <= (cfg.mode == MODE_COMPRESS);
+      bypass_q   <= (cfg.mode == MODE_BYPASS);
+    end
+  end
+
+  // ==========================================================================
   // Ring generator
   // ==========================================================================
 
@@ -44,14 +66,14 @@ module cist_lbist_decomp
 
   assign header_step  = beat.step_valid && (beat.step_kind == BEAT_HEADER);
   assign init_step    = beat.step_valid && (beat.step_kind == BEAT_INIT);
-  assign inject_pulse = clk.shift_pulse && (cfg.mode == MODE_COMPRESS);
-  assign free_pulse   = clk.shift_pulse && (cfg.mode == MODE_LBIST);
+  assign inject_pulse = clk.shift_pulse && compress_q;
+  assign free_pulse   = clk.shift_pulse && lbist_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       ring_q <= '0;
     end else if (resp.run_start) begin
-      ring_q <= (cfg.mode == MODE_LBIST) ? cfg.prpg_seed : '0;
+      ring_q <= lbist_q ? cfg.prpg_seed : '0;
     end else if (header_step) begin
       ring_q <= '0;
     end else if (init_step || inject_pulse) begin
@@ -66,9 +88,6 @@ module cist_lbist_decomp
   // ==========================================================================
 
   logic [NUM_CHAINS-1:0] stimulus;
-  logic                  bypass;
-
-  assign bypass = (cfg.mode == MODE_BYPASS);
 
   for (genvar chain = 0; chain < NUM_CHAINS; chain++) begin : g_stimulus
     logic shifted;
@@ -76,9 +95,9 @@ module cist_lbist_decomp
     assign shifted = ring_q[TAPS[chain][0]] ^ ring_q[TAPS[chain][1]] ^ ring_q[TAPS[chain][2]];
 
     if (chain < NUM_CHANNELS) begin : g_head
-      assign stimulus[chain] = bypass ? beat.step_data[chain] : shifted;
+      assign stimulus[chain] = bypass_q ? beat.step_data[chain] : shifted;
     end else begin : g_tail
-      assign stimulus[chain] = bypass ? resp.chain_out[chain-NUM_CHANNELS] : shifted;
+      assign stimulus[chain] = bypass_q ? resp.chain_out[chain-NUM_CHANNELS] : shifted;
     end
   end
 

@@ -33,6 +33,28 @@ module cist_lbist_resp
   localparam logic [SLOT_COUNT_W-1:0] SNAP_LIMIT = SLOT_COUNT_W'(SNAP_DEPTH);
 
   // ==========================================================================
+  // Mode flags
+  // ==========================================================================
+
+  // The mode is copied every cycle to take the register file's decode off the
+  // per-chain selects. Software writes it at least two cycles before a start.
+  logic lbist_q;
+  logic compress_q;
+  logic bypass_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lbist_q    <= 1'b0;
+      compress_q <= 1'b0;
+      bypass_q   <= 1'b0;
+    end else begin
+      lbist_q    <= (cfg.mode == MODE_LBIST);
+      compress_q <= (cfg.mode == MODE_COMPRESS);
+      bypass_q   <= (cfg.mode == MODE_BYPASS);
+    end
+  end
+
+  // ==========================================================================
   // Scan-out registers
   // ==========================================================================
 
@@ -81,11 +103,13 @@ module cist_lbist_resp
   logic [NUM_CHAINS-1:0] response;
 
   always_comb begin
-    unique case (cfg.mode)
-      MODE_LBIST:    mask = cfg.chain_mask;
-      MODE_COMPRESS: mask = header_q[NUM_CHAINS-1:0];
-      default:       mask = '0;
-    endcase
+    if (lbist_q) begin
+      mask = cfg.chain_mask;
+    end else if (compress_q) begin
+      mask = header_q[NUM_CHAINS-1:0];
+    end else begin
+      mask = '0;
+    end
   end
 
   assign response = scan_out_q & ~mask;
@@ -153,7 +177,7 @@ module cist_lbist_resp
       out_valid_q <= beat.step_valid;
       if (!shift_step) begin
         compact_q <= '0;
-      end else if (cfg.mode == MODE_BYPASS) begin
+      end else if (bypass_q) begin
         compact_q <= bypass_out;
       end else begin
         compact_q <= compact;
