@@ -45,6 +45,22 @@ lbist-top:
 	  $(SIM_RUN) $(STREAM_FILES) dv/lbist/tests/$$test.sv $(SIM_TOP) $$test $(SIM_SEED) 1 || exit 1; \
 	done'
 
-MUTANT_TESTS_LBIST := unit-lbist-own lbist-top
+MUTANT_TESTS += unit-lbist-own lbist-top
 
 .PHONY: lbist-top
+
+# ============================================================================
+# Mutant equivalence
+# ============================================================================
+
+# Register file rows against the RTL under the APB4 requester rules. m45 must
+# be proved equal. m46 passes only when the miter shows it different, which
+# shows that the miter can fail.
+mutant-eqv-m45:
+	@$(CHECK) $@ scripts/mutants/eqv_lbist.sh m45 pdr
+
+mutant-eqv-m46:
+	@$(CHECK) $@ bash -c 'scripts/mutants/eqv_lbist.sh m46 pdr; test $$? -eq 2 \
+	  && grep -q "failed assertion" build/mutants/m46-eqv/pdr/logfile.txt'
+
+.PHONY: mutant-eqv-m45 mutant-eqv-m46
