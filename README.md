@@ -16,6 +16,11 @@ model, the formal proofs, the Murphi models, and the synthesis, layout and
 equivalence flows. The VERSION register reads 1.0. What the release does not
 meet is listed under Known issues.
 
+The repository also holds a second block, the logic BIST and
+scan-compression subsystem, which has its own top level, file list,
+specification, register header and tests, and shares the common wrappers,
+the Makefile and CI (see its section below).
+
 ## Block diagram
 
 ```
@@ -79,15 +84,15 @@ Everything runs from the repository root.
 
 | Command | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds (wrapper on and off) |
-| `make test` | unit tests and one-cluster top-level tests, in both simulators |
-| `make elab` | structural check: no latch, loop, undriven or multiply driven net |
+| `make lint` | Verilator `-Wall` and slang on each build of both blocks (manager with the wrapper on and off, subsystem at two sizes) |
+| `make test` | unit and top-level tests of both blocks (the manager's at one cluster), in both simulators |
+| `make elab` | structural check of both blocks: no latch, loop, undriven or multiply driven net |
 | `make test-vl` | the one-cluster top-level tests in Verilator |
 | `make coverage` | line, branch and cover-point coverage in Verilator |
 | `make formal` | formal proofs and the same properties in simulation |
-| `make mutants` | the 36 deliberate test bugs of `dv/mutants/mutants.tsv` |
+| `make mutants` | the 66 deliberate test bugs of `dv/mutants/mutants.tsv`, 36 in the manager and 30 in the subsystem |
 | `make mutant-eqv-m34`, `-m35`, `-m36` | the wrapper mutants against the RTL on free clocks |
-| `make model` | Murphi models of the claim protocol and buffer handoff (outside CI) |
+| `make model` | Murphi models of the claim protocol, the buffer handoff and the subsystem's partition handshake (outside CI) |
 | `make synth` | full-size synthesis and timing at the ASAP7 slow corner |
 | `make pnr` | sign-off: `pnr-layout`, then `pnr-eqv`, `gate-smoke` and `gate-xreset` (outside CI) |
 | `make pnr-layout` | synthesis, layout and sign-off table of every unit; `make pnr-<unit>` runs one |
@@ -282,9 +287,149 @@ epoch closed complete after 811,630 cycles.
 The review record in [doc/design_review.rst](doc/design_review.rst) names the
 test or run that covers each finding.
 
+## Logic BIST and scan-compression subsystem
+
+The repository's second block, `cist_lbist_top`, tests the logic of one
+partition through its scan chains and is used without the manager. In the
+field it runs logic BIST. A seeded 64-bit ring generator feeds every chain
+through a phase shifter, the partition captures at speed, and a 64-bit MISR
+compacts the masked responses for a compare with a golden signature. In
+manufacturing it expands tester patterns from a few stream channels into the
+chains and compacts the responses back onto the channels. A bypass mode
+concatenates the chains behind each channel for diagnosis. The subsystem
+asks the system for the partition, isolates it, drives its clock gates, scan
+enable, test point enable and reset, and hands it back at the end of a run
+or within 48 cycles of an abort, a revoked grant or its own reset.
+
+Its files are the file list `rtl/cist_lbist_top.f` with the RTL in
+`rtl/lbist/`, the register header `sw/include/cist_lbist_regs.h`, the
+interface specification ([doc/lbist_interface.rst](doc/lbist_interface.rst)),
+the test plan ([doc/lbist_test_plan.rst](doc/lbist_test_plan.rst)) and the
+testbench in `dv/lbist/`. Its review findings are in section 4 of the review
+record. The phase shifter taps are a constant table written by
+`scripts/lbist/taps.py`. The subsystem is feature complete and its VERSION
+register reads 0.1. Its coverage, formal proofs, layout and sign-off runs are
+not done yet (Known issues).
+
+### Block diagram
+
+```
+      APB4                              tester stream, NUM_CHANNELS each way
+       |                                   |                          ^
++------v-------------+   +-----------------v--------------------------+-----+
+| cist_lbist_regfile |   | cist_lbist_stream                                |
+| mode, lengths,     |   | input stage, step stage, 6-entry output FIFO,    |
+| seeds, golden,     |   | reservation, flush                               |
+| status, irq        |   +-------+------------------------------^-----------+
++------+-------------+           | beats                        | output beats
+       |                         |                              |
++------v-------------+   +-------v--------------+   +-----------+-------------+
+| cist_lbist_ctrl    |   | cist_lbist_decomp    |   | cist_lbist_resp         |
+| loads, captures,   |-->| ring generator,      |   | scan-out registers,     |
+| beats, compare,    |   | phase shifter,       |   | mask, fold, MISR,       |
+| snapshots          |   | scan-in registers    |   | compactor, snapshots    |
++---+----------+-----+   +-------+--------------+   +-----------^-------------+
+    |          |                 | scan_in_o                    | scan_out_i
++---v--------+ +v-------------------+     +-----------------------+-----+
+| cist_lbist | | cist_lbist_boundary|     | partition: NUM_CHAINS scan  |
+| _occ       | | request, grant,    |     | chains in NUM_DOMAINS clock |
+| clock gates| | isolation, release |     | domains                     |
++-----+------+ +--------+-----------+     +-----------------------------+
+      |                 |
+ part_clk_o,       part_req_o, part_gnt_i, part_iso_o,
+ scan_en_o         part_rst_no, test_point_en_o
+```
+
+### Features
+
+- 128 scan chains over 8 stream channels and 2 clock domains by default
+  (`NUM_CHAINS` 16 to 256, `NUM_CHANNELS` 1 to 32, `NUM_DOMAINS` 1 to 8),
+  chains of up to 4,095 cells, each with a scan-in and a scan-out register.
+- Logic BIST: ring generator and MISR with the primitive polynomial
+  x^64 + x^4 + x^3 + x + 1, a three-tap phase shifter per chain, static chain
+  mask, fold onto 64 bits, the first load kept out of the signature, golden
+  compare, snapshots every 2^k patterns in an 8-entry FIFO with an overflow
+  flag.
+- Shift pulses every 1 to 16 cycles, scan enable with a settle time of 1 to
+  15 cycles, capture trains of 1 to 4 at-speed pulses on the selected
+  domains, one latch-based clock gate per domain.
+- Compression: per-pattern header with the chain mask and capture control,
+  0 to 15 initialisation beats, channel injection into the ring generator,
+  XOR compactor onto the output channels, one beat per cycle in and out.
+- Bypass: the chains behind each channel concatenated through their boundary
+  registers, up to 65,552 cells a channel at the default size.
+- Four-phase ownership handshake with withdrawal before grant, input and
+  output isolation, test point enable only while owned, and one release
+  sequence with settle time and partition reset copied at start.
+
+### Running
+
+The subsystem shares the Makefile and CI with the manager. `make lint`,
+`make test` and `make elab` cover both blocks, and `make mutants` runs the
+subsystem's rows. Its own targets are listed below.
+
+| Command | What it does |
+|---|---|
+| `make lint-vl-lbist`, `lint-slang-lbist`, `-lbist_small` | Verilator `-Wall` and slang at the default and the smallest size |
+| `make elab-lbist` | structural check, with the clock gate cell as a black box |
+| `make unit-lbist-own`, `unit-lbist-regfile` (and `-vl`) | unit tests of the partition domain and of the register file with its header |
+| `make lbist-tests`, `make lbist-stream-tests` | the logic BIST and the compression and bypass top-level tests, in both simulators |
+| `make lbist-top` | every top-level test once in the simulator, in one check (the mutants' test) |
+| `make lbist-release-worst`, `make lbist-throughput` | the release and throughput figures below |
+| `make model-cist_lbist_own` | Murphi model of the handshake and release (part of `make model`) |
+| `make synth-lbist` | synthesis and timing at the default size, ASAP7 slow corner |
+
+### Measured results
+
+Each figure below was measured on the RTL of this repository by the make
+target beside it.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Abort write to request low, worst over every phase (settle 15, reset width 16) | 48 cycles | 32 cycles | `make lbist-release-worst` |
+| Revoke or `rst_ni` to request low, worst over every phase | 48 cycles | 31 cycles | `make lbist-release` |
+| LBIST pattern time on the ports, 12 settings at shift dividers 1, 3 and 16 | the specification's formula | equal in every setting (at divider 1, chain length 100, settle 4, two pulses: 110 cycles) | `make lbist-signature` |
+| Compression throughput at divider 1 with the output ready | one beat per cycle | 1.000 beats per cycle in and out | `make lbist-throughput` |
+| Test cubes encoded, care bits up to half of the injected bits, 8 to 15 initialisation beats | | 21 of 22 (the other system is inconsistent), 1,651 care bits confirmed in the chains | `make lbist-cmp-cube` |
+| Longest bypass load | 65,552 pulses | 65,552 pulses, unload matches the model | `make lbist-byp-long` |
+| Clock at the default size, slow corner, before layout | 333 MHz (3000 ps) | worst slack +1,085 ps at ideal clocks, layout estimate met with 1,147 ps to spare | `make synth-lbist` |
+| Area at the default size | about 2,500 flops, no RAM | 7,487 cells, 1,783 flops, no macros, 1,081 um2 | `make synth-lbist` |
+
+The flops are mostly in the response path (925: the scan-out registers, the
+header, the MISR and a 9-entry snapshot FIFO) and in the register file (410:
+seeds, golden signature and chain mask).
+
+### Verification
+
+The testbench was written from the specification and the top's ports by
+engineers who did not read the RTL. A partition model holds the chains in
+their clock domains with chains shorter than the programmed length, a
+capture function that mixes cells across chains and domains and reads the
+partition's inputs, cells that capture X, and stuck-at, slow-to-rise and
+slow-to-fall faults. A system model drives live inputs whenever isolation is
+low, grants after random delays, revokes at random points and can raise grant
+as request falls. The reference model (`dv/lbist/ref/`) predicts signatures,
+snapshots, status, every output beat and the cycle timing of the ports, and
+encodes test cubes by solving the ring generator and phase shifter equations
+over GF(2). Every test runs in the simulator and in Verilator on fixed seeds
+with the bound checkers on.
+
+| Check | Result | Make target |
+|---|---|---|
+| Unit tests of the partition domain (2,000 runs a seed, every cause in every phase) and of the register file and header | pass | `make unit-lbist-own`, `make unit-lbist-regfile` |
+| Logic BIST top-level tests: signatures, faults, X cells, snapshots, registers, abort, resets, release | 8 of 8 pass in both simulators, and signatures at the smallest size | `make lbist-tests` |
+| Compression and bypass top-level tests: stalls, cubes, X behind the mask, capture control, abort with a full FIFO, subsystem reset mid-stream, mode changes, no flow control, throughput, stuck cell in bypass, longest bypass | 14 of 14 pass in both simulators, two also at the smallest size | `make lbist-stream-tests` |
+| Murphi model of the handshake and release | pass, and each of three switched-off rules gives its counterexample | `make model` |
+| Mutants of the subsystem (30 deliberate test bugs, m37 to m50, m52, m54 to m57, m59, m60 and m62 to m70) | 27 killed, m45 proved equivalent, m39 and m62 waived with their reasons | `make mutants`, `make mutant-eqv-m45` |
+
+The subsystem's review record is section 4 of
+[doc/design_review.rst](doc/design_review.rst), and the test plan gives the
+partition model's capture function, every test and its cover points.
+
 ## Known issues
 
-What release 1.0 does not meet, or has not shown, is listed below.
+What release 1.0 of the manager and the logic BIST subsystem do not meet, or
+have not shown, is listed below.
 
 | Item | Reason |
 |---|---|
@@ -292,4 +437,10 @@ What release 1.0 does not meet, or has not shown, is listed below.
 | Analytic coverage model | the chain assumes exponential busy periods and predicts the 99% point earlier than measured. The Monte Carlo runs queue the jobs as the testbench does and are the prediction given above |
 | Loose cycle limits | the image builder sets 8 cycles per retired instruction plus 4000, where the slowest shared run took 4.8 cycles per retired instruction (`make stretch`), which delays hang detection |
 | Testbench shortcuts | the core model finds its snippet by reading header word 0, and the job-loss test writes into the dispatcher model to replay one trace |
+| Subsystem closure not done | the logic BIST subsystem is feature complete, but its line and branch coverage, formal proofs, layout, equivalence and gate-level runs have not been done. `make coverage`, `make formal` and `make pnr` cover the manager only |
+| Subsystem port checker in compression | the port checker takes the train length from CAPTURE, so in compression mode, where each header sets it, it only checks that a train has at most four pulses. The stream tests compare every capture with the model instead |
+| Subsystem X cells in Verilator | Verilator has no unknown value, so an unmasked X cell is a random bit there and the check that it corrupts the signature or the output beat only has force in the simulator |
+| Subsystem tests at the smallest size | `t_lbist_registers`, `t_lbist_resets` and `t_lbist_snapshots` assume the default size (a second chain mask word, a chain length of 20, a pop rate that a one-entry snapshot FIFO outruns) and fail at 16 chains, one channel and one domain. The smallest size runs `t_lbist_signature`, `t_cmp_stalls` and `t_byp_stuck` |
+| Subsystem grant after the last shift pulse | the specification states that a grant falling after the last shift pulse of a compression or bypass run is no revoke and the outstanding output beats are delivered. No test drives that case |
+| Subsystem mutants waived | m39 and m62 survive and are waived with their reasons in the table. Both change a reset value that is overwritten in the first cycle after reset before anything reads it, but no proof of that was run |
 | Full-size top-level suite | `make test-full` covers the tests of `dv/tb/tb.mk` only, takes about an hour with the checkers on and is not in CI. The other top-level tests run at one cluster, and `t_rotation` also at two |
