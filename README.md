@@ -103,7 +103,7 @@ Everything runs from the repository root.
 | `make test-full` | the top-level tests of `dv/tb/tb.mk` at 16 clusters |
 | `make abort-full`, `make jobloss`, `make coverage-target`, `make stretch`, `make delivery`, `make campaign` | the full-size measurements below |
 | `make images` | snippets, commit logs, golden signatures and images |
-| `bash .ci/run` | what CI runs, ending with `N passed, N failed` (115 passed, 0 failed and one known issue, in about 20 minutes on 8 cores) |
+| `bash .ci/run` | what CI runs, ending with `N passed, N failed` (201 passed, 0 failed and no known issue in a fresh clone, in about 21 minutes on 8 cores) |
 
 The house tools and their commands are in [tools/](tools/README.rst).
 
