@@ -613,7 +613,7 @@ The register map is given below. The register header
    Offset    Register             Access  Reset      Fields
    ========  ===================  ======  =========  ====================================================
    0x000     ID                   RO      0x4C424953 identification
-   0x004     VERSION              RO      0x00000001 [15:8] major, [7:0] minor
+   0x004     VERSION              RO      0x00000100 [15:8] major, [7:0] minor
    0x008     CMD                  WO      0          [0] START, [1] ABORT
    0x00C     STATUS               RO      0x200      see below
    0x010     MODE                 RW, L   0          [1:0] 0 LBIST, 1 compression, 2 bypass (3 refused)

@@ -127,8 +127,8 @@ package cist_lbist_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CHAIN_MASK    = 12'h080;  // one word per 32 chains
 
   localparam logic [31:0] ID_VALUE      = 32'h4C42_4953;
-  localparam logic [7:0]  VERSION_MAJOR = 8'd0;
-  localparam logic [7:0]  VERSION_MINOR = 8'd1;
+  localparam logic [7:0]  VERSION_MAJOR = 8'd1;
+  localparam logic [7:0]  VERSION_MINOR = 8'd0;
 
   // Field positions
   localparam int CMD_START        = 0;

@@ -12,7 +12,7 @@
  */
 
 #define CIST_LBIST_ID_VALUE                  0x4C424953u
-#define CIST_LBIST_VERSION_VALUE             0x00000001u
+#define CIST_LBIST_VERSION_VALUE             0x00000100u
 
 /* Instance size, the default unless the build defines it */
 #ifndef CIST_LBIST_NUM_CHAINS
@@ -88,8 +88,8 @@
 #define CIST_LBIST_VERSION_MINOR_MASK        0x000000FFu
 #define CIST_LBIST_VERSION_MAJOR_SHIFT       8u
 #define CIST_LBIST_VERSION_MAJOR_MASK        0x0000FF00u
-#define CIST_LBIST_VERSION_MAJOR_VALUE       0u
-#define CIST_LBIST_VERSION_MINOR_VALUE       1u
+#define CIST_LBIST_VERSION_MAJOR_VALUE       1u
+#define CIST_LBIST_VERSION_MINOR_VALUE       0u
 
 /* CMD, a write with both bits set is an abort */
 #define CIST_LBIST_CMD_START                 0x00000001u

@@ -38,7 +38,7 @@ package cist_lbist_tb_pkg;
   localparam logic [11:0] REG_CHAIN_MASK = 12'h080;
 
   localparam logic [31:0] ID_VALUE = 32'h4C42_4953;
-  localparam logic [31:0] VERSION_VALUE = 32'h0000_0001;
+  localparam logic [31:0] VERSION_VALUE = 32'h0000_0100;
 
   localparam logic [31:0] CMD_START = 32'h1;
   localparam logic [31:0] CMD_ABORT = 32'h2;

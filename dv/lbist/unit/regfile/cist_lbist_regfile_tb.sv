@@ -55,7 +55,7 @@ module cist_lbist_regfile_tb
 
   initial begin
     spec["ID_VALUE"]                = 32'h4C42_4953;
-    spec["VERSION_VALUE"]           = 32'h0000_0001;
+    spec["VERSION_VALUE"]           = 32'h0000_0100;
     spec["REG_ID"]                  = 12'h000;
     spec["REG_VERSION"]             = 12'h004;
     spec["REG_CMD"]                 = 12'h008;
@@ -92,8 +92,8 @@ module cist_lbist_regfile_tb
     spec["VERSION_MINOR_MASK"]      = 32'h0000_00FF;
     spec["VERSION_MAJOR_SHIFT"]     = 8;
     spec["VERSION_MAJOR_MASK"]      = 32'h0000_FF00;
-    spec["VERSION_MAJOR_VALUE"]     = 0;
-    spec["VERSION_MINOR_VALUE"]     = 1;
+    spec["VERSION_MAJOR_VALUE"]     = 1;
+    spec["VERSION_MINOR_VALUE"]     = 0;
     spec["CMD_START"]               = 32'h1;
     spec["CMD_ABORT"]               = 32'h2;
     spec["STATUS_BUSY"]             = 32'h1;
