@@ -181,18 +181,29 @@ module cist_fault_mgr_fv
     end
   end
 
+  // Marked row and last read of each map. At the full library size the map
+  // is the one-row macro model, and at a reduced size the flop array.
+  logic [MAX_CORES-1:0] map_row [2];
+  logic [MAX_CORES-1:0] map_read[2];
+
+  for (genvar m = 0; m < 2; m++) begin : g_rows
+    if (LIB_ENTRIES == 256) begin : g_macro
+      assign map_row[m]  = u_fm.u_map.g_map[m].u_ram.g_256x64.u_macro.row_q;
+      assign map_read[m] = u_fm.u_map.g_map[m].u_ram.g_256x64.u_macro.rd_out;
+    end else begin : g_flops
+      assign map_row[m]  = u_fm.u_map.g_map[m].u_ram.g_flops.words_q[mark_snippet_i];
+      assign map_read[m] = u_fm.u_map.g_map[m].u_ram.g_flops.rdata_q;
+    end
+  end
+
   // Marked bit of the map that holds the open or the last closed epoch. The
   // maps swap in the cycle before close_done.
   logic cur_bit;
   logic prev_bit;
   logic held_bit;
 
-  assign cur_bit = u_fm.u_map.cur_sel_q
-      ? u_fm.u_map.g_map[1].u_ram.g_256x64.u_macro.row_q[mark_core_i]
-      : u_fm.u_map.g_map[0].u_ram.g_256x64.u_macro.row_q[mark_core_i];
-  assign prev_bit = u_fm.u_map.cur_sel_q
-      ? u_fm.u_map.g_map[0].u_ram.g_256x64.u_macro.row_q[mark_core_i]
-      : u_fm.u_map.g_map[1].u_ram.g_256x64.u_macro.row_q[mark_core_i];
+  assign cur_bit  = u_fm.u_map.cur_sel_q ? map_row[1][mark_core_i] : map_row[0][mark_core_i];
+  assign prev_bit = u_fm.u_map.cur_sel_q ? map_row[0][mark_core_i] : map_row[1][mark_core_i];
   assign held_bit = ((seq_q == SEQ_CLOSED) || fm.close_done) ? prev_bit : cur_bit;
 
   // ==========================================================================
@@ -245,9 +256,7 @@ module cist_fault_mgr_fv
 
   assign s1_marked = u_fm.s1_update_q && (u_fm.s1_verdict_q.meta.core == mark_core_i)
                      && (u_fm.s1_verdict_q.meta.snippet == mark_snippet_i);
-  assign cur_read_bit = u_fm.u_map.cur_sel_q
-      ? u_fm.u_map.g_map[1].u_ram.g_256x64.u_macro.rd_out[mark_core_i]
-      : u_fm.u_map.g_map[0].u_ram.g_256x64.u_macro.rd_out[mark_core_i];
+  assign cur_read_bit = u_fm.u_map.cur_sel_q ? map_read[1][mark_core_i] : map_read[0][mark_core_i];
 
   // These also hold in the first cycle after a reset
   logic live;
