@@ -53,7 +53,8 @@ $(eval $(call formal_proof,wrapper-cdc-cover,formal/wrapper_cdc/cist_wrapper_cdc
 
 # The pass map clears take LIB_ENTRIES cycles, too deep for a cover search.
 # The bounded search must instead break an assertion that rules out a second
-# pass of the marked bit, which shows the recording path can be reached.
+# pass of the marked bit, which shows the recording path can be reached. It
+# runs with a library of 16 entries, for the reason given in the .sby file.
 FORMAL_CHECKS += formal-fault-mgr-reach
 
 formal-fault-mgr-reach:
@@ -142,6 +143,39 @@ formal-sva-wrapper-vl:
 	  && $(FORMAL_VL) --x-initial unique $(WRAPPER_SVA_FILES) --top-module cist_wrapper_tb \
 	       -Mdir $(FORMAL_BUILD)/vl_wrapper -o tb -j 4 \
 	  && $(FORMAL_BUILD)/vl_wrapper/tb +verilator+quiet +verilator+seed+1 +seed=1'
+
+# ============================================================================
+# Logic BIST stream port
+# ============================================================================
+
+$(eval $(call formal_proof,lbist-stream-order,formal/lbist_stream/cist_lbist_stream.sby,order))
+$(eval $(call formal_proof,lbist-stream-reserve,formal/lbist_stream/cist_lbist_stream.sby,reserve))
+$(eval $(call formal_proof,lbist-stream-flush,formal/lbist_stream/cist_lbist_stream.sby,flush))
+$(eval $(call formal_proof,lbist-stream-quiet,formal/lbist_stream/cist_lbist_stream.sby,quiet))
+$(eval $(call formal_proof,lbist-stream-cover,formal/lbist_stream/cist_lbist_stream.sby,cover))
+
+# The same properties ride on four top-level stream tests. Every test must
+# pass, and no assertion of the bound checker may fire.
+LBIST_STREAM_SVA_LOG   := $(FORMAL_BUILD)/sva_lbist_stream.log
+LBIST_STREAM_SVA_TESTS := cmp_stalls cmp_abort cmp_reset cmp_throughput
+LBIST_STREAM_SVA_FILES := -f rtl/cist_lbist_top.f -f dv/macros/macros.f -f dv/lbist/chk/cist_lbist_chk.f \
+                          -f dv/lbist/tb/cist_lbist_tb.f +incdir+dv/lbist/tests \
+                          dv/lbist/chk/cist_lbist_stream_fv_sva.sv
+
+FORMAL_CHECKS += formal-sva-lbist-stream
+
+formal-sva-lbist-stream:
+	@mkdir -p $(FORMAL_BUILD)
+	@$(CHECK) $@ bash -c 'status=0; \
+	  for test in $(LBIST_STREAM_SVA_TESTS); do \
+	    $(SIM_RUN) $(LBIST_STREAM_SVA_FILES) dv/lbist/tests/t_$$test.sv \
+	      $(SIM_TOP) t_$$test $(SIM_SEED) 1 || status=1; \
+	  done >$(LBIST_STREAM_SVA_LOG) 2>&1; \
+	  grep "^PASS t_\|^FAIL t_" $(LBIST_STREAM_SVA_LOG); \
+	  echo "checker messages: $$(grep -c "u_fv_sva" $(LBIST_STREAM_SVA_LOG))"; \
+	  test $$status -eq 0 \
+	  && test $$(grep -c "^PASS t_" $(LBIST_STREAM_SVA_LOG)) -eq $(words $(LBIST_STREAM_SVA_TESTS)) \
+	  && ! grep -q "u_fv_sva" $(LBIST_STREAM_SVA_LOG)'
 
 # ============================================================================
 # Target
