@@ -178,6 +178,61 @@ formal-sva-lbist-stream:
 	  && ! grep -q "u_fv_sva" $(LBIST_STREAM_SVA_LOG)'
 
 # ============================================================================
+# Logic BIST partition ownership
+# ============================================================================
+
+# One harness holds the ownership, handshake and release properties. It is
+# proved at three small sizes with the settle time and reset width free.
+$(eval $(call formal_proof,lbist-own-c1d1,formal/lbist/cist_lbist_own.sby,c1d1))
+$(eval $(call formal_proof,lbist-own-c4d1,formal/lbist/cist_lbist_own.sby,c4d1))
+$(eval $(call formal_proof,lbist-own-c4d2,formal/lbist/cist_lbist_own.sby,c4d2))
+$(eval $(call formal_proof,lbist-own-cover,formal/lbist/cist_lbist_own.sby,cover))
+
+# The same properties ride on top-level tests. A check passes when its test
+# passes, no assertion of the bound checker fires, and the checker has seen
+# at least one release after a test pulse.
+LBIST_OWN_SVA_DIR   := $(FORMAL_BUILD)/sva_lbist_own
+LBIST_OWN_SVA_FILES := -f rtl/cist_lbist_top.f -f dv/macros/macros.f -f dv/lbist/chk/cist_lbist_chk.f \
+                       -f dv/lbist/tb/cist_lbist_tb.f +incdir+dv/lbist/tests \
+                       dv/lbist/chk/cist_lbist_own_fv_sva.sv
+
+define lbist_own_verdict
+  grep "^PASS t_\|^FAIL t_\|^OWN_FV" $(1); \
+  test $$$$status -eq 0 && grep -q "^PASS t_$(2)" $(1) && ! grep -q "u_own_fv_sva" $(1) \
+  && test $$$$(sed -n "s/^OWN_FV releases [0-9]* pulsed //p" $(1)) -gt 0
+endef
+
+define lbist_own_sva
+FORMAL_CHECKS += formal-sva-lbist-own-$(1)
+formal-sva-lbist-own-$(1):
+	@mkdir -p $$(LBIST_OWN_SVA_DIR)
+	@$$(CHECK) $$@ bash -c 'status=0; \
+	  $$(SIM_RUN) $$(LBIST_OWN_SVA_FILES) dv/lbist/tests/t_$(2).sv $$(SIM_TOP) t_$(2) $$(SIM_SEED) 1 \
+	    >$$(LBIST_OWN_SVA_DIR)/$(1).log 2>&1 || status=1; \
+	  $(call lbist_own_verdict,$$(LBIST_OWN_SVA_DIR)/$(1).log,$(2))'
+endef
+
+define lbist_own_sva_vl
+FORMAL_CHECKS += formal-sva-lbist-own-$(1)-vl
+formal-sva-lbist-own-$(1)-vl:
+	@mkdir -p $$(LBIST_OWN_SVA_DIR)/vl_$(1)
+	@$$(CHECK) $$@ bash -c 'status=0; \
+	  { $$(FORMAL_VL) --x-assign unique --x-initial unique $$(LBIST_OWN_SVA_FILES) dv/lbist/tests/t_$(2).sv \
+	      --top-module t_$(2) -Mdir $$(LBIST_OWN_SVA_DIR)/vl_$(1) -o sim -j 2 \
+	    && $$(LBIST_OWN_SVA_DIR)/vl_$(1)/sim +verilator+rand+reset+2 +verilator+seed+1 \
+	         +verilator+error+limit+100; } >$$(LBIST_OWN_SVA_DIR)/$(1)-vl.log 2>&1 || status=1; \
+	  $(call lbist_own_verdict,$$(LBIST_OWN_SVA_DIR)/$(1)-vl.log,$(2))'
+endef
+
+$(eval $(call lbist_own_sva,abort,lbist_abort))
+$(eval $(call lbist_own_sva,release,lbist_release))
+$(eval $(call lbist_own_sva,resets,lbist_resets))
+$(eval $(call lbist_own_sva,cmp-abort,cmp_abort))
+$(eval $(call lbist_own_sva,cmp-reset,cmp_reset))
+$(eval $(call lbist_own_sva_vl,abort,lbist_abort))
+$(eval $(call lbist_own_sva_vl,cmp-abort,cmp_abort))
+
+# ============================================================================
 # Target
 # ============================================================================
 
