@@ -323,7 +323,9 @@ held before the pulse:
 A capture pulse changes only the partition's cells. ``SI``, ``SO``, the ring
 generator and the MISR advance only on shift pulses, so stalls and the shift
 rate never change which bit reaches which cell. ``SI`` and ``SO`` are cleared
-at the start of every run.
+at the start of every run and by ``rst_ni``. These two clears are the only
+changes of ``scan_in_o`` while the partition is not owned or a release runs.
+Scan enable is low during both, so no cell takes the cleared value.
 
 5.2 Pulses per load
 -------------------
