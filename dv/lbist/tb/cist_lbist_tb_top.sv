@@ -44,12 +44,16 @@ module cist_lbist_tb_top
   // ==========================================================================
   // Design
   // ==========================================================================
+  // A netlist has no parameters, so CIST_NETLIST builds it and its port
+  // checker at the default size
   cist_lbist_top #(
+`ifndef CIST_NETLIST
       .NUM_CHAINS  (NUM_CHAINS),
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_DOMAINS (NUM_DOMAINS),
       .CHAIN_LEN_W (CHAIN_LEN_W),
       .SNAP_DEPTH  (SNAP_DEPTH)
+`endif
   ) dut (
       .clk_i          (clk),
       .sys_rst_ni     (bus.sys_rst_n),
@@ -84,9 +88,11 @@ module cist_lbist_tb_top
   );
 
   bind cist_lbist_top cist_lbist_top_chk #(
+`ifndef CIST_NETLIST
       .NUM_CHAINS  (NUM_CHAINS),
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_DOMAINS (NUM_DOMAINS)
+`endif
   ) u_top_chk (.*);
 
   // ==========================================================================
