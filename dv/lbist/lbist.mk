@@ -64,3 +64,21 @@ mutant-eqv-m46:
 	  && grep -q "failed assertion" build/mutants/m46-eqv/pdr/logfile.txt'
 
 .PHONY: mutant-eqv-m45 mutant-eqv-m46
+
+# Clock controller and stream port rows in the whole subsystem against the
+# RTL, under the APB4 requester rules with every other input free, both
+# resets included, at the default and the smallest size. m39 and m62 must be
+# proved equal. m40 and m63 pass only when the miter shows them different at
+# both sizes, which shows that the miter can fail.
+LBIST_EQV_TIMEOUT ?= 1800
+
+mutant-eqv-m39 mutant-eqv-m62:
+	@CHECK_TIMEOUT=$(LBIST_EQV_TIMEOUT) $(CHECK) $@ bash -c 'for task in pdr_small pdr; do \
+	  scripts/mutants/eqv_lbist.sh $(@:mutant-eqv-%=%) $$task || exit 1; done'
+
+mutant-eqv-m40 mutant-eqv-m63:
+	@CHECK_TIMEOUT=$(LBIST_EQV_TIMEOUT) $(CHECK) $@ bash -c 'for task in pdr_small pdr; do \
+	  scripts/mutants/eqv_lbist.sh $(@:mutant-eqv-%=%) $$task; test $$? -eq 2 \
+	  && grep -q "failed assertion" build/mutants/$(@:mutant-eqv-%=%)-eqv/$$task/logfile.txt || exit 1; done'
+
+.PHONY: mutant-eqv-m39 mutant-eqv-m40 mutant-eqv-m62 mutant-eqv-m63
