@@ -429,8 +429,9 @@ Each snapshot therefore holds the signature after the responses of a
 multiple of ``2^k`` patterns, and the last one holds the final signature. A
 push into a full FIFO is dropped and sets STATUS.SNAP_OVF, which stays set
 until the next START. START empties the FIFO. SNAP_LO and SNAP_HI read the
-oldest entry (zero when empty), and a write of 1 to SNAP_POP removes it.
-STATUS.SNAP_COUNT gives the number of entries.
+oldest entry (zero when empty), and a write of 1 to SNAP_POP that completes
+at edge ``w`` removes it at edge ``w + 1``, as an abort takes effect one edge
+after its write. STATUS.SNAP_COUNT gives the number of entries.
 
 6.7 Pattern timing
 ------------------
@@ -732,9 +733,10 @@ below.
    Revoke, abort or ``rst_ni`` during a release      ignored, the release in progress continues
    Register write in the cycle the run ends          judged by BUSY before the completing edge
    STATUS read in the cycle the run ends             returns the value before the completing edge
-   SNAP_POP while a snapshot is pushed               both take effect on a FIFO that is not empty, the pop removes the
+   SNAP_POP taking effect as a snapshot is pushed    both take effect on a FIFO that is not empty, the pop removes the
                                                      oldest entry. On a full FIFO the push is not dropped
-   SNAP_POP while a snapshot is pushed, FIFO empty   the pushed entry stays, the pop has no effect
+   SNAP_POP taking effect as a snapshot is pushed,   the pushed entry stays, the pop has no effect
+   FIFO empty
    SNAP_POP on an empty FIFO                         no effect
    ================================================  ======================================================================
 
