@@ -6,8 +6,8 @@
 # lbist-NAME-vl in Verilator (underscores of NAME become dashes), on fixed
 # seeds.
 
-STREAM_TESTS := cmp_model cmp_stalls cmp_cube cmp_xmask cmp_capture cmp_abort cmp_reset cmp_modes \
-                cmp_nofc cmp_throughput byp_stuck byp_long
+STREAM_TESTS := cmp_model cmp_stalls cmp_cube cmp_xmask cmp_capture cmp_abort cmp_abort_phases \
+                cmp_late_revoke cmp_reset cmp_modes cmp_nofc cmp_throughput byp_stuck byp_long
 
 # Tests also run at the smallest size
 STREAM_SMALL_TESTS := cmp_stalls byp_stuck

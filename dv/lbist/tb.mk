@@ -36,18 +36,35 @@ endef
 
 $(foreach t,$(LBIST_TB_TESTS),$(eval $(call lbist_tb_rules,$(t))))
 
-# Signatures at the smallest size
-lbist-signature-small:
-	@$(CHECK) $@ $(SIM_RUN) $(LBIST_TB_FILES) dv/lbist/tests/t_lbist_signature.sv \
-	  $(SIM_TOP) t_lbist_signature $(SIM_SEED) 2 $(addprefix $(SIM_PARAM),$(LBIST_TB_SMALL))
+# Tests with rules of their own but kept out of LBIST_TB_TESTS, and so out of
+# the suite of lbist-top, which stops at its first failure and serves the
+# mutants, while they fail on a listed known issue
+LBIST_TB_APART := pops
 
-lbist-signature-small-vl:
-	@mkdir -p build/vl/lbist_signature_small
-	@$(CHECK) $@ bash -c '$(LBIST_TB_VL) $(LBIST_TB_FILES) dv/lbist/tests/t_lbist_signature.sv \
-	  --top-module t_lbist_signature $(addprefix -G,$(LBIST_TB_SMALL)) \
-	  -Mdir build/vl/lbist_signature_small -o sim && build/vl/lbist_signature_small/sim $(LBIST_TB_VLRUN)'
+$(foreach t,$(LBIST_TB_APART),$(eval $(call lbist_tb_rules,$(t))))
 
-LBIST_TB_CHECKS := $(foreach t,$(LBIST_TB_TESTS) signature-small,lbist-$(t) lbist-$(t)-vl)
+# ============================================================================
+# Tests also run at the smallest size
+# ============================================================================
+LBIST_TB_SMALL_TESTS := signature registers resets snapshots
+
+define lbist_tb_small_rules
+lbist-$(1)-small:
+	@$$(CHECK) $$@ $$(SIM_RUN) $$(LBIST_TB_FILES) dv/lbist/tests/t_lbist_$(1).sv \
+	  $$(SIM_TOP) t_lbist_$(1) $$(SIM_SEED) 2 $$(addprefix $$(SIM_PARAM),$$(LBIST_TB_SMALL)) \
+	  $$(if $$(filter $(1),$$(LBIST_TB_RANDOM)),$$(call SIM_RANDOM_START,2,cist_lbist_top))
+
+lbist-$(1)-small-vl:
+	@mkdir -p build/vl/lbist_$(1)_small
+	@$$(CHECK) $$@ bash -c '$$(LBIST_TB_VL) $$(LBIST_TB_FILES) dv/lbist/tests/t_lbist_$(1).sv \
+	  --top-module t_lbist_$(1) $$(addprefix -G,$$(LBIST_TB_SMALL)) \
+	  -Mdir build/vl/lbist_$(1)_small -o sim && build/vl/lbist_$(1)_small/sim $$(LBIST_TB_VLRUN)'
+endef
+
+$(foreach t,$(LBIST_TB_SMALL_TESTS),$(eval $(call lbist_tb_small_rules,$(t))))
+
+LBIST_TB_CHECKS := $(foreach t,$(LBIST_TB_TESTS) $(LBIST_TB_APART) \
+                      $(addsuffix -small,$(LBIST_TB_SMALL_TESTS)),lbist-$(t) lbist-$(t)-vl)
 
 lbist-tests: $(LBIST_TB_CHECKS)
 

@@ -206,17 +206,19 @@ package cist_lbist_tb_pkg;
   // System model settings and findings
   // ==========================================================================
   class cist_lbist_tb_sys_cfg;
-    int unsigned grant_delay_min     = 1;
-    int unsigned grant_delay_max     = 6;
-    int unsigned drop_delay_min      = 0;
-    int unsigned drop_delay_max      = 4;
-    int unsigned clk_en_percent      = 60;
-    int          revoke_after        = -1;
-    bit          hold_grant          = 1'b0;
+    int unsigned grant_delay_min        = 1;
+    int unsigned grant_delay_max        = 6;
+    int unsigned drop_delay_min         = 0;
+    int unsigned drop_delay_max         = 4;
+    int unsigned clk_en_percent         = 60;
+    int          revoke_after           = -1;
+    longint      revoke_edge            = -1;
+    bit          hold_grant             = 1'b0;
+    bit          grant_as_req_falls     = 1'b0;
     int unsigned violations;
-    longint      grant_edges    [$];
-    longint      revoke_edges   [$];
-    string       findings       [$];
+    longint      grant_edges       [$];
+    longint      revoke_edges      [$];
+    string       findings          [$];
 
     function void violation(string message);
       violations++;

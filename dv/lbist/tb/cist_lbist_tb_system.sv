@@ -37,6 +37,7 @@ module cist_lbist_tb_system
   // Values sampled at the last edge and the one before
   logic                                 req_q;
   logic                                 iso_q;
+  logic                                 req_at_edge;
 
   initial begin
     cfg           = new();
@@ -48,6 +49,7 @@ module cist_lbist_tb_system
     edge_count    = 0;
     req_q         = 1'b0;
     iso_q         = 1'b0;
+    req_at_edge   = 1'b0;
   end
 
   assign inputs_o = part_iso_i ? ISO_INPUTS : traffic;
@@ -85,6 +87,7 @@ module cist_lbist_tb_system
       if (part_req_i && !req_q && part_gnt_o)
         cfg.violation($sformatf("request rose at edge %0d while grant was high", edge_count));
     end
+    req_at_edge = req_q;
     req_q = part_req_i;
     iso_q = part_iso_i;
 
@@ -102,8 +105,15 @@ module cist_lbist_tb_system
             state     = SYS_WAIT_GRANT;
           end
         end
+        // With grant_as_req_falls the system raises grant on the request it
+        // sampled high at the last edge, although request has fallen since
         SYS_WAIT_GRANT: begin
-          if (!part_req_i) state = SYS_IDLE;
+          if (!part_req_i && cfg.grant_as_req_falls && req_at_edge) begin
+            part_gnt_o = 1'b1;
+            cfg.grant_edges.push_back(edge_count + 1);
+            cfg.grant_as_req_falls = 1'b0;
+            state = SYS_GRANTED;
+          end else if (!part_req_i) state = SYS_IDLE;
           else if (countdown > 0) countdown--;
           else begin
             part_gnt_o = 1'b1;
@@ -116,6 +126,11 @@ module cist_lbist_tb_system
           if (!part_req_i) begin
             countdown = rng.range(cfg.drop_delay_min, cfg.drop_delay_max);
             state     = SYS_DROP;
+          end else if (cfg.revoke_edge >= 0 && edge_count + 1 >= cfg.revoke_edge) begin
+            part_gnt_o = 1'b0;
+            cfg.revoke_edges.push_back(edge_count + 1);
+            cfg.revoke_edge = -1;
+            state = SYS_REVOKED;
           end else if (cfg.revoke_after >= 0) begin
             if (countdown > 0) countdown--;
             else begin

@@ -31,6 +31,7 @@ class cist_lbist_tb_tester #(
   longint      edge_count;
   realtime     quarter;
   int          take_limit;
+  int          send_limit;
   bit          stop;
   int          errors;
   int          four_state;
@@ -44,6 +45,7 @@ class cist_lbist_tb_tester #(
     ready_gap_percent = 0;
     max_gap = 4;
     take_limit = -1;
+    send_limit = -1;
     four_state = (probe === 1'bx);
   endfunction
 
@@ -99,7 +101,8 @@ class cist_lbist_tb_tester #(
   // Both sides drive at the falling edge and sample the design a quarter
   // period later, because the stream outputs are formed in the cycle (ready
   // also from the grant). A transfer is booked against the next rising edge.
-  // With take_limit set, output beats stop being taken after that many.
+  // With take_limit set, output beats stop being taken after that many, and
+  // with send_limit set, input beats stop being offered after that many.
   task automatic run(longint timeout_cycles);
     longint start = edge_count;
     int     next = 0;
@@ -108,7 +111,7 @@ class cist_lbist_tb_tester #(
     bit     holding = 1'b0;
 
     stop = 1'b0;
-    while (next < to_send.size() || received.size() < outputs_wanted()) begin
+    while (next < inputs_wanted() || received.size() < outputs_wanted()) begin
       @(negedge vif.clk);
       if (stop) break;
       if (edge_count - start > timeout_cycles) begin
@@ -124,7 +127,7 @@ class cist_lbist_tb_tester #(
       end
 
       // Input side, valid held until accepted
-      if (!holding && next < to_send.size()) begin
+      if (!holding && next < inputs_wanted()) begin
         if (in_gap == 0 && $urandom_range(99) < valid_gap_percent)
           in_gap = $urandom_range(max_gap, 1);
         if (in_gap > 0) in_gap--;
@@ -148,7 +151,7 @@ class cist_lbist_tb_tester #(
       take_if_offered();
     end
 
-    if (stop || take_limit >= 0) begin
+    if (stop || take_limit >= 0 || send_limit >= 0) begin
       @(negedge vif.clk);
       vif.sin_valid  = 1'b0;
       vif.sout_ready = 1'b0;
@@ -157,9 +160,14 @@ class cist_lbist_tb_tester #(
     idle_watch(16);
   endtask
 
-  function int outputs_wanted();
-    if (take_limit >= 0 && take_limit < to_send.size()) return take_limit;
+  function int inputs_wanted();
+    if (send_limit >= 0 && send_limit < to_send.size()) return send_limit;
     return to_send.size();
+  endfunction
+
+  function int outputs_wanted();
+    if (take_limit >= 0 && take_limit < inputs_wanted()) return take_limit;
+    return inputs_wanted();
   endfunction
 
   // Output taken at the coming edge when offered and ready
@@ -198,6 +206,19 @@ class cist_lbist_tb_tester #(
         next++;
       end
     end
+  endtask
+
+  // Output ready for the given cycles, input idle
+  task automatic drain(int cycles);
+    repeat (cycles) begin
+      @(negedge vif.clk);
+      vif.sin_valid  = 1'b0;
+      vif.sout_ready = 1'b1;
+      #(quarter);
+      take_if_offered();
+    end
+    @(negedge vif.clk);
+    vif.sout_ready = 1'b0;
   endtask
 
   // Tester side idle

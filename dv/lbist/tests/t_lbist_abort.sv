@@ -28,8 +28,9 @@ module t_lbist_abort #(
   longint                      g;
   logic                 [31:0] status;
 
-  // A cause during the release of a completed run changes nothing
-  task automatic cause_in_release(cut_e cut, string what);
+  // A cause whose t0 is 'after' edges past the last shift pulse of a
+  // completed run changes nothing, also before the compare at + 2
+  task automatic cause_in_release(cut_e cut, int after, string what);
     longint t0;
     model = new(cfg);
     model.run();
@@ -39,14 +40,17 @@ module t_lbist_abort #(
     tb.env.program_registers(cfg);
     tb.env.system.grant_delay_min = 5;
     tb.env.system.grant_delay_max = 5;
-    tb.env.system.revoke_after = (cut == CUT_REVOKE) ? int'(run_end + 3 - 1) : -1;
+    tb.env.system.revoke_after = (cut == CUT_REVOKE) ? int'(run_end + after - 1) : -1;
     tb.env.start();
     g  = tb.env.start_edge + 4 + 5;
-    t0 = g + run_end + 3;
+    t0 = g + run_end + after;
     case (cut)
       CUT_ABORT: begin
         tb.env.wait_edge(t0 - 4);
         tb.env.apb.write(REG_CMD, CMD_ABORT);
+        tb_check(tb.env.apb.last_edge == t0 - 1, $sformatf(
+                 "%s: abort completed at edge %0d, planned %0d", what, tb.env.apb.last_edge, t0 - 1
+                 ));
       end
       CUT_RESET: begin
         tb.env.wait_edge(t0 - 1);
@@ -57,6 +61,9 @@ module t_lbist_abort #(
       default: ;
     endcase
     tb.env.wait_idle(status);
+    if (cut == CUT_REVOKE)
+      tb_check(tb.env.system.revoke_edges.size() > 0 && tb.env.system.revoke_edges[$] == t0,
+               $sformatf("%s: revoke not at the planned edge %0d", what, t0));
     void'(tb.env.check_release(g + run_end, 1'b1, cfg.settle, cfg.reset_width, what));
     if (cut == CUT_RESET) tb.env.expect_status(status, 32'h200, what);
     else tb.env.expect_status(status, model.final_status(), what);
@@ -111,9 +118,12 @@ module t_lbist_abort #(
                          cycles_taken);
 
     // Causes after the last shift pulse are ignored
-    cause_in_release(CUT_ABORT, "abort during the release");
-    cause_in_release(CUT_REVOKE, "revoke during the release");
-    cause_in_release(CUT_RESET, "rst_ni during the release");
+    cause_in_release(CUT_ABORT, 3, "abort during the release");
+    cause_in_release(CUT_REVOKE, 3, "revoke during the release");
+    cause_in_release(CUT_RESET, 3, "rst_ni during the release");
+    cause_in_release(CUT_ABORT, 1, "abort after the last shift pulse, before the compare");
+    cause_in_release(CUT_ABORT, 2, "abort at the compare");
+    cause_in_release(CUT_REVOKE, 1, "revoke right after the last shift pulse");
 
     // A full run afterwards
     tb.env.system.grant_delay_min = 1;

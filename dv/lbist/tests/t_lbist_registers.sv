@@ -25,9 +25,11 @@ module t_lbist_registers #(
   localparam logic [31:0] CAPTURE_RESET = (DOMAIN_BITS << 8) | 32'h1;
   localparam logic [31:0] LEN_FIELD = 32'((1 << CHAIN_LEN_W) - 1);
 
-  // Locked registers with a legal value that differs from their reset value
-  localparam int NUM_LOCKED = 18;
-  localparam logic [11:0] LOCKED_ADDR[NUM_LOCKED] = '{
+  // Locked registers with a legal value that differs from their reset value,
+  // followed by every CHAIN_MASK word of the configuration
+  localparam int NUM_FIXED_LOCKED = 16;
+  localparam int NUM_LOCKED = NUM_FIXED_LOCKED + MASK_WORDS;
+  localparam logic [11:0] FIXED_LOCKED_ADDR[NUM_FIXED_LOCKED] = '{
       REG_MODE,
       REG_CHAIN_LEN,
       REG_PATTERN_COUNT,
@@ -43,10 +45,13 @@ module t_lbist_registers #(
       REG_MISR_SEED_LO,
       REG_MISR_SEED_HI,
       REG_GOLDEN_LO,
-      REG_GOLDEN_HI,
-      REG_CHAIN_MASK,
-      REG_CHAIN_MASK + 12'h4
+      REG_GOLDEN_HI
   };
+
+  function automatic logic [11:0] locked_addr(int index);
+    if (index < NUM_FIXED_LOCKED) return FIXED_LOCKED_ADDR[index];
+    return REG_CHAIN_MASK + 12'(4 * (index - NUM_FIXED_LOCKED));
+  endfunction
 
   cist_lbist_tb_apb            apb;
   cist_lbist_tb_run_cfg        cfg;
@@ -110,9 +115,7 @@ module t_lbist_registers #(
     // ------------------------------------------------------------------------
     // Refused accesses change nothing
     // ------------------------------------------------------------------------
-    foreach (LOCKED_ADDR[i]) begin
-      apb.read(12'h044 + 12'(i % 2) * 12'h14, value, 1'b1);
-    end
+    for (int i = 0; i < NUM_LOCKED; i++) apb.read(12'h044 + 12'(i % 2) * 12'h14, value, 1'b1);
     apb.read(12'h07C, value, 1'b1);
     apb.read(REG_CHAIN_MASK + 12'(4 * MASK_WORDS), value, 1'b1);
     apb.read(12'hFFC, value, 1'b1);
@@ -219,13 +222,13 @@ module t_lbist_registers #(
     // Locking during a run, never-locked registers, START while busy
     // ------------------------------------------------------------------------
     apb.write(REG_PATTERN_COUNT, 32'd400);
-    foreach (LOCKED_ADDR[i]) apb.read(LOCKED_ADDR[i], held_value[i]);
+    for (int i = 0; i < NUM_LOCKED; i++) apb.read(locked_addr(i), held_value[i]);
     tb.env.start();
     tb.env.wait_phase(PHASE_LOAD);
-    foreach (LOCKED_ADDR[i]) begin
-      apb.write(LOCKED_ADDR[i], LOCKED_ADDR[i] == REG_MODE ? 32'h1 : held_value[i] ^ 32'h1, 1'b1);
-      apb.expect_read(LOCKED_ADDR[i], held_value[i], '1, $sformatf(
-                      "locked register %h", LOCKED_ADDR[i]));
+    for (int i = 0; i < NUM_LOCKED; i++) begin
+      apb.write(locked_addr(i), locked_addr(i) == REG_MODE ? 32'h1 : held_value[i] ^ 32'h1, 1'b1);
+      apb.expect_read(locked_addr(i), held_value[i], '1, $sformatf(
+                      "locked register %h", locked_addr(i)));
     end
     apb.write(REG_CMD, CMD_START, 1'b1);
     apb.write(REG_IRQ_ENABLE, 32'h1);

@@ -81,7 +81,7 @@ module t_lbist_resets #(
 
     // rst_ni alone with the largest settle time and reset width
     cfg             = tb.env.new_cfg();
-    cfg.chain_len   = 20;
+    cfg.chain_len   = cfg.max_len < 20 ? cfg.max_len : 20;
     cfg.patterns    = 3;
     cfg.settle      = 15;
     cfg.reset_width = 16;

@@ -32,6 +32,8 @@ module t_lbist_snapshots #(
   logic                 [63:0] value;
   logic                 [63:0] seen       [$];
 
+  `include "cist_lbist_tb_pop_steps.svh"
+
   initial begin
     tb.begin_test("t_lbist_snapshots", 64'd41);
     tb.env.power_on();
@@ -78,10 +80,13 @@ module t_lbist_snapshots #(
     tb.env.apb.expect_read(REG_SNAP_LO, 32'h0, 32'hFFFF_FFFF,
                            "SNAP_LO after a run without snapshots");
 
-    // Pops during the run: popped and remaining entries give every push in order
+    // Pops during the run: popped and remaining entries give every push in
+    // order. A shallow FIFO gets a slower shift, because one pop takes about
+    // twelve cycles of APB traffic and must keep up with one push per pattern.
     cfg               = tb.env.new_cfg();
     cfg.chain_len     = 4;
     cfg.patterns      = SNAP_DEPTH + 6;
+    cfg.shift_div     = SNAP_DEPTH < 4 ? 3 : 0;
     cfg.snap_en       = 1'b1;
     cfg.snap_interval = 0;
     cfg.prpg_seed     = 64'hABCD_EF01_2345_6789;
@@ -119,6 +124,22 @@ module t_lbist_snapshots #(
       tb_check(seen[i] === all_pushes.snapshots[i], $sformatf(
                "popped snapshot %0d %h, model %h", i, seen[i], all_pushes.snapshots[i]));
     tb_check(status[ST_PASS], "run with pops expected to pass");
+
+    // Pops one edge before and one edge after a push, on a FIFO holding one
+    // entry, on a full one and on an empty one
+    cfg                           = tb.env.new_cfg();
+    cfg.chain_len                 = 6;
+    cfg.patterns                  = 3;
+    cfg.snap_en                   = 1'b1;
+    cfg.snap_interval             = 0;
+    tb.env.system.grant_delay_min = 5;
+    tb.env.system.grant_delay_max = 5;
+    measure_push_delay(cfg);
+    for (int offset = -1; offset <= 1; offset += 2) begin
+      pop_meets_push(3, 1, offset, {ORDER_NAMES[offset+1], ", one entry"});
+      pop_meets_push(SNAP_DEPTH + 2, SNAP_DEPTH, offset, {ORDER_NAMES[offset+1], ", full FIFO"});
+      pop_meets_push(3, 0, offset, {ORDER_NAMES[offset+1], ", empty FIFO"});
+    end
 
     tb_finish();
   end
