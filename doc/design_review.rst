@@ -176,27 +176,27 @@ each.
      - An abort is sampled in the cycle the system raises grant. Request falls and the system resumes work, but the subsystem has taken the grant and isolates, stops and resets the partition under live traffic.
      - high
      - Request may fall before grant. A grant sampled as request falls, or later while request is low, is ignored and awaited low. A release before the first test pulse skips the settle time and the reset.
-     - ``make model`` (cist_lbist_own, variant late-grant), ``unit-lbist-own``, ``t_lbist_abort`` (abort at the grant edge), ``t_lbist_resets`` (``rst_ni`` at the grant edge)
+     - ``make model`` (cist_lbist_own, variant late-grant), ``unit-lbist-own``, ``t_lbist_abort`` (abort at the grant edge), ``t_lbist_resets`` (``rst_ni`` at the grant edge), ``t_cmp_abort_phases`` (grant raised as request falls), formal ``lbist-own-c1d1``, ``-c4d1``, ``-c4d2`` (proved) and ``lbist-own-cover`` (grant ignored at an abort reached)
    * - L2
      - LBIST runs on one core while its neighbours run jobs. Inputs change between runs, capture pulses load cells fed by them, and a fault-free partition fails with a different signature each run.
      - high
      - Isolation clamps the partition's inputs as well as its outputs, to constants that the specification lists.
-     - every top-level test: the system model drives live inputs whenever isolation is low and the capture function reads them, so a capture without isolation changes the signature. ``make model`` (no live traffic on an isolated partition)
+     - every top-level test: the system model drives live inputs whenever isolation is low and the capture function reads them, so a capture without isolation changes the signature. ``make model`` (no live traffic on an isolated partition), formal ``lbist-own-c1d1``, ``-c4d1``, ``-c4d2`` (no test pulse unless granted and isolated, proved)
    * - L3
      - Test points are enabled from a register while the partition still runs jobs, or stay enabled after the release.
      - high
      - The enable is the register bit only while the partition is owned and no release is in progress. It rises after isolation and before scan enable and falls with scan enable.
-     - port checker ``cist_lbist_top_chk`` in every top-level test, ``unit-lbist-own``, ``t_lbist_release``
+     - port checker ``cist_lbist_top_chk`` in every top-level test, ``unit-lbist-own``, ``t_lbist_release``, formal ``lbist-own-c1d1``, ``-c4d1``, ``-c4d2`` (test point enable only while owned, proved) and ``formal-sva-lbist-own-*`` on five top-level tests
    * - L4
      - ``rst_ni`` during a shift clears the settle time and reset width, so the release clocks arrive while scan enable settles. A START just after the release runs while the old grant is still high.
      - high
      - Settle time and reset width are copied into the partition domain at START. The partition is reported free only after grant has been sampled low, and START is refused until then.
-     - ``t_lbist_resets`` (``rst_ni`` mid-shift and mid-train at settle 15 and width 16), ``t_lbist_registers`` (START with the old grant high), ``make model`` (variants old-grant and early-free), ``unit-lbist-own``
+     - ``t_lbist_resets`` (``rst_ni`` mid-shift and mid-train at settle 15 and width 16), ``t_lbist_registers`` (START with the old grant high), ``make model`` (variants old-grant and early-free), ``unit-lbist-own``, formal ``lbist-own-c1d1``, ``-c4d1``, ``-c4d2`` (release within 48 cycles at every settle time and reset width, proved)
    * - L5
      - A compression run is aborted with the output FIFO full. The tester restarts, but its first output beats belong to the old run and its first input beats are taken as the new header, so every pattern miscompares.
      - medium
      - An abort or revoke flushes the pipeline and the output FIFO with ready and valid low meanwhile, and START is refused until the flush is done.
-     - ``t_cmp_abort`` (abort with the output FIFO full, then an aligned run), stream port checker
+     - ``t_cmp_abort`` (abort with the output FIFO full, then an aligned run), ``t_cmp_abort_phases`` (abort in every phase), stream port checker, formal ``lbist-stream-flush``, ``-order`` and ``-reserve`` (proved) and ``formal-sva-lbist-stream`` on four stream tests
    * - L6
      - A 4,095-cell chain with its boundary cells needs 4,097 pulses, and a bypass chain of 16 such chains 65,552, more than a 12-bit counter holds.
      - medium
