@@ -4,7 +4,7 @@
 # Each test is a top module dv/lbist/tests/t_lbist_NAME.sv, run by the checks
 # lbist-NAME in the simulator and lbist-NAME-vl in Verilator, on fixed seeds.
 
-LBIST_TB_TESTS := signature faults xcells snapshots registers abort resets release
+LBIST_TB_TESTS := signature faults xcells snapshots pops registers abort resets release
 
 LBIST_TB_CHK_F := dv/lbist/chk/cist_lbist_chk.f
 LBIST_TB_FILES := -f rtl/cist_lbist_top.f -f dv/macros/macros.f \
@@ -36,13 +36,6 @@ endef
 
 $(foreach t,$(LBIST_TB_TESTS),$(eval $(call lbist_tb_rules,$(t))))
 
-# Tests with rules of their own but kept out of LBIST_TB_TESTS, and so out of
-# the suite of lbist-top, which stops at its first failure and serves the
-# mutants, while they fail on a listed known issue
-LBIST_TB_APART := pops
-
-$(foreach t,$(LBIST_TB_APART),$(eval $(call lbist_tb_rules,$(t))))
-
 # ============================================================================
 # Tests also run at the smallest size
 # ============================================================================
@@ -63,7 +56,7 @@ endef
 
 $(foreach t,$(LBIST_TB_SMALL_TESTS),$(eval $(call lbist_tb_small_rules,$(t))))
 
-LBIST_TB_CHECKS := $(foreach t,$(LBIST_TB_TESTS) $(LBIST_TB_APART) \
+LBIST_TB_CHECKS := $(foreach t,$(LBIST_TB_TESTS) \
                       $(addsuffix -small,$(LBIST_TB_SMALL_TESTS)),lbist-$(t) lbist-$(t)-vl)
 
 lbist-tests: $(LBIST_TB_CHECKS)

@@ -587,11 +587,15 @@ module cist_lbist_stream_port_chk #(
 
 endmodule
 
+// A netlist has no parameters, so CIST_NETLIST binds the checker at its
+// default size, which matches the default size of the top
 bind cist_lbist_top cist_lbist_stream_port_chk #(
+`ifndef CIST_NETLIST
     .NUM_CHAINS  (NUM_CHAINS),
     .NUM_CHANNELS(NUM_CHANNELS),
     .NUM_DOMAINS (NUM_DOMAINS),
     .CHAIN_LEN_W (CHAIN_LEN_W)
+`endif
 ) u_stream_port_chk (
     .clk_i       (clk_i),
     .sys_rst_ni  (sys_rst_ni),

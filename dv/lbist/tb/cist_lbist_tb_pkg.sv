@@ -726,8 +726,7 @@ package cist_lbist_tb_pkg;
     // ------------------------------------------------------------------------
     // LBIST run against the model
     // ------------------------------------------------------------------------
-    task check_signature(cist_lbist_ref_lbist model, string what);
-      logic [63:0] signature;
+    task check_signature(cist_lbist_ref_lbist model, string what, output logic [63:0] signature);
       apb.read64(REG_SIG_LO, signature);
       if (model.signature_known())
         tb_check(signature === model.misr, $sformatf(
@@ -766,6 +765,8 @@ package cist_lbist_tb_pkg;
                    input bit check_timing = 1'b1, input cist_lbist_tb_run_cfg golden_from = null);
       cist_lbist_ref_lbist golden_model;
       logic [31:0] status;
+      logic [63:0] signature;
+      string verdict;
       longint a_end, back;
 
       golden_model = new(golden_from == null ? cfg : golden_from);
@@ -789,13 +790,16 @@ package cist_lbist_tb_pkg;
           back = check_release(a_end, 1'b1, cfg.settle, cfg.reset_width, {what, " end of run"});
         end
       end
-      check_signature(model, what);
+      check_signature(model, what, signature);
       apb.expect_read(REG_IRQ_STATUS, 32'h1, 32'hFFFF_FFFF, {what, ": IRQ_STATUS"});
       apb.write(REG_IRQ_STATUS, 32'h1);
       apb.expect_read(REG_IRQ_STATUS, 32'h0, 32'hFFFF_FFFF, {what, ": IRQ_STATUS cleared"});
       if (cfg.snap_en) check_snapshots(model, what);
-      $display("%s: %s grant at edge %0d, signature %h %s", what, cfg.describe(), grant_edge,
-               model.misr, model.pass ? "pass" : "fail");
+      if (!model.signature_known()) verdict = "model value unknown";
+      else if (signature === model.misr) verdict = "matches the model";
+      else verdict = $sformatf("differs from the model %h", model.misr);
+      $display("%s: %s grant at edge %0d, signature %h %s, STATUS.PASS %b FAIL %b", what,
+               cfg.describe(), grant_edge, signature, verdict, status[ST_PASS], status[ST_FAIL]);
     endtask
 
     // ------------------------------------------------------------------------

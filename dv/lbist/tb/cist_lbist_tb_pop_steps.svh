@@ -24,17 +24,16 @@ function automatic longint load_end(cist_lbist_tb_run_cfg cfg, longint g, int lo
         longint'(cfg.chain_len + 1) * cfg.divider();
 endfunction
 
-// FIFO contents after every push, with one pop before, with or after push
-// number 'met'. A pop at the edge of a push removes the oldest entry and
-// the push is kept, and on an empty FIFO the pop has no effect.
+// FIFO after every push, with one pop taking effect before, with or after
+// push number 'met'. A pop with a push removes the oldest entry and keeps
+// the push, and has no effect on an empty FIFO.
 function automatic void expected_fifo(input logic [63:0] pushes[$], input int met,
                                       input pop_order_e order, output logic [63:0] fifo[$],
                                       output bit overflow);
   fifo.delete();
   overflow = 1'b0;
   foreach (pushes[n]) begin
-    if (n == met && order == POP_BEFORE && fifo.size() > 0) void'(fifo.pop_front());
-    if (n == met && order == POP_WITH && fifo.size() > 0) void'(fifo.pop_front());
+    if (n == met && order != POP_AFTER && fifo.size() > 0) void'(fifo.pop_front());
     if (fifo.size() < SNAP_DEPTH) fifo.push_back(pushes[n]);
     else overflow = 1'b1;
     if (n == met && order == POP_AFTER && fifo.size() > 0) void'(fifo.pop_front());
@@ -80,7 +79,9 @@ task automatic measure_push_delay(cist_lbist_tb_run_cfg cfg);
   $display("push after load 2 at its last shift pulse + %0d", push_delay);
 endtask
 
-// One run with a pop completing at the edge of push 'met' plus 'offset'
+// One run with a pop taking effect at the edge of push 'met' plus 'offset'.
+// A SNAP_POP write takes effect one edge after it completes, so the write is
+// placed to complete one edge earlier.
 task automatic pop_meets_push(int patterns, int met, int offset, string what);
   cist_lbist_tb_run_cfg        run_cfg;
   cist_lbist_tb_run_cfg        deep;
@@ -90,7 +91,8 @@ task automatic pop_meets_push(int patterns, int met, int offset, string what);
   logic                 [63:0] expected [$];
   bit                          overflow;
   longint                      g;
-  longint                      pop_at;
+  longint                      push_at;
+  longint                      write_at;
   pop_order_e                  order;
 
   run_cfg               = tb.env.new_cfg();
@@ -110,11 +112,12 @@ task automatic pop_meets_push(int patterns, int met, int offset, string what);
   expected_fifo(pushes.snapshots, met, order, expected, overflow);
 
   start_snapshot_run(run_cfg, g);
-  pop_at = load_end(run_cfg, g, met + 2) + push_delay + offset;
-  tb.env.wait_edge(pop_at - 3);
+  push_at  = load_end(run_cfg, g, met + 2) + push_delay;
+  write_at = push_at + offset - 1;
+  tb.env.wait_edge(write_at - 3);
   tb.env.apb.write(REG_SNAP_POP, 32'h1);
-  tb_check(tb.env.apb.last_edge == pop_at, $sformatf(
-           "%s: pop completed at edge %0d, planned %0d", what, tb.env.apb.last_edge, pop_at));
+  tb_check(tb.env.apb.last_edge == write_at, $sformatf(
+           "%s: SNAP_POP write at edge %0d, planned %0d", what, tb.env.apb.last_edge, write_at));
   tb.env.wait_idle(status);
   tb_check(
       status[ST_PASS] && status[19:16] == 4'(expected.size()) && status[ST_SNAP_OVF] == overflow,
@@ -133,6 +136,6 @@ task automatic pop_meets_push(int patterns, int met, int offset, string what);
   end
   tb.env.apb.expect_read(REG_STATUS, 32'(overflow) << ST_SNAP_OVF, 32'h001F_0000, {
                          what, ": STATUS after popping"});
-  $display("%s: push %0d of %0d at edge %0d, expected %0d entries and overflow %b", what, met + 1,
-           pushes.snapshots.size(), pop_at - offset, expected.size(), overflow);
+  $display("%s: push %0d of %0d at edge %0d, write at %0d, %0d entries and overflow %b", what,
+           met + 1, pushes.snapshots.size(), push_at, write_at, expected.size(), overflow);
 endtask

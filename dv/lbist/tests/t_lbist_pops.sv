@@ -28,8 +28,8 @@ module t_lbist_pops #(
     tb.begin_test("t_lbist_pops", 64'd43);
     tb.env.power_on();
 
-    // Pop and push at one edge, on a FIFO holding one entry, on a full one
-    // and on an empty one
+    // Pop taking effect at the push edge, then written at the push edge,
+    // each on a FIFO holding one entry, on a full one and on an empty one
     cfg                           = tb.env.new_cfg();
     cfg.chain_len                 = 6;
     cfg.patterns                  = 3;
@@ -38,9 +38,11 @@ module t_lbist_pops #(
     tb.env.system.grant_delay_min = 5;
     tb.env.system.grant_delay_max = 5;
     measure_push_delay(cfg);
-    pop_meets_push(3, 1, 0, {ORDER_NAMES[1], ", one entry"});
-    pop_meets_push(SNAP_DEPTH + 2, SNAP_DEPTH, 0, {ORDER_NAMES[1], ", full FIFO"});
-    pop_meets_push(3, 0, 0, {ORDER_NAMES[1], ", empty FIFO"});
+    for (int offset = 0; offset <= 1; offset++) begin
+      pop_meets_push(3, 1, offset, {ORDER_NAMES[offset+1], ", one entry"});
+      pop_meets_push(SNAP_DEPTH + 1, SNAP_DEPTH, offset, {ORDER_NAMES[offset+1], ", full FIFO"});
+      pop_meets_push(3, 0, offset, {ORDER_NAMES[offset+1], ", empty FIFO"});
+    end
 
     tb_finish();
   end

@@ -125,8 +125,8 @@ module t_lbist_snapshots #(
                "popped snapshot %0d %h, model %h", i, seen[i], all_pushes.snapshots[i]));
     tb_check(status[ST_PASS], "run with pops expected to pass");
 
-    // Pops one edge before and one edge after a push, on a FIFO holding one
-    // entry, on a full one and on an empty one
+    // Pops taking effect one edge before and one edge after a push, on a
+    // FIFO holding one entry, on a full one and on an empty one
     cfg                           = tb.env.new_cfg();
     cfg.chain_len                 = 6;
     cfg.patterns                  = 3;
