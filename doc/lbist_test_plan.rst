@@ -118,7 +118,9 @@ each ``part_clk_en_i`` bit at random. It raises grant a random or fixed
 number of cycles after it samples request high, may raise it in the cycle in
 which request falls, drops a grant that it sees unrequested, and drops grant
 a random time after request falls. On command it revokes the grant at a set
-number of cycles after granting, or holds grant high after request falls.
+number of cycles after granting or at a given edge, holds grant high after
+request falls, or raises grant in the cycle in which request falls, on the
+request that it sampled high at the edge before.
 
 It flags the following protocol errors of the subsystem:
 
@@ -207,23 +209,50 @@ The logic BIST top-level tests are listed below. Each runs as the check
                             cell gives DONE without PASS and a signature unlike the X-free one, an X cell in
                             an uncaptured domain stays out
    ``t_lbist_snapshots``    intervals 0 to 3, the final snapshot, overflow, pop on empty, START empties the
-                            FIFO, pops during a run give every push in order
+                            FIFO, pops during a run give every push in order, a pop taking effect one edge
+                            before and one edge after a push on a FIFO with one entry, on a full FIFO and on
+                            an empty one. Also run at the smallest size, where the pops during a run come at
+                            SHIFT_DIV 3 so that they keep up with the pushes
    ``t_lbist_registers``    reset values, unmapped and read-only addresses, partial strobes, out-of-range
                             values, field widths, locking during a run, never-locked registers, every refused
                             START, ignored ABORT, START with ABORT, ``irq_o``, START while the old grant is
-                            held
+                            held. Every CHAIN_MASK word of the size is checked. Also run at the smallest size
    ``t_lbist_abort``        abort waiting for grant, at the grant edge and in every phase, revoke in every
-                            phase and mid-train, abort, revoke and ``rst_ni`` during a release
+                            phase and mid-train, abort, revoke and ``rst_ni`` during a release, an abort
+                            after the last shift pulse before the compare and at it, and a revoke right
+                            after that pulse, each leaving DONE and PASS
    ``t_lbist_resets``       ``rst_ni`` alone mid-shift and mid-train with ``S`` = 15 and ``W`` = 16, while
                             waiting, at the grant edge and in setup, ``sys_rst_ni`` alone mid-run, and an APB
-                            access starting in the first cycle after each reset
+                            access starting in the first cycle after each reset. ``L`` is 20, or the largest
+                            length that ``CHAIN_LEN_W`` holds. Also run at the smallest size
    ``t_lbist_release``      every cause in every phase at ``S`` 15, ``W`` 16 and ``S`` 1, ``W`` 4, exact
                             release timing, the worst release time (``MEASURE release_worst``)
+   ``t_lbist_pops``         a pop taking effect at the edge of a push and a SNAP_POP write completing at that
+                            edge, each on a FIFO with one entry, on a full FIFO and on an empty one:
+                            SNAP_COUNT, SNAP_OVF and every entry against the specification's table of
+                            requests that meet, applied to the model's pushes
    =======================  ==================================================================================
 
 The smallest size (``NUM_CHAINS`` 16, ``NUM_CHANNELS`` 4, ``NUM_DOMAINS`` 1,
-``CHAIN_LEN_W`` 4, ``SNAP_DEPTH`` 2) runs ``t_lbist_signature`` as the checks
-``lbist-signature-small`` and ``lbist-signature-small-vl``.
+``CHAIN_LEN_W`` 4, ``SNAP_DEPTH`` 2) runs ``t_lbist_signature``,
+``t_lbist_registers``, ``t_lbist_resets`` and ``t_lbist_snapshots`` as the
+checks ``lbist-<name>-small`` and ``lbist-<name>-small-vl``.
+
+The specification does not give the edge at which a snapshot is pushed after
+its load. ``t_lbist_pops`` and ``t_lbist_snapshots`` therefore measure it from
+SNAP_COUNT in nine runs without pops, each with one STATUS read completing one
+edge later than in the run before, and take the push after every later load
+to come at the same distance from its last shift pulse. A SNAP_POP write that
+completes at edge ``w`` takes effect at ``w + 1``, so a pop that is to take
+effect at the push edge is written to complete one edge before it.
+
+The expected FIFO is derived from the model's pushes. A pop taking effect with
+a push removes the oldest entry and keeps the push, and has no effect on an
+empty FIFO. A pop taking effect one edge after a push removes the oldest entry
+of a FIFO that already holds the pushed entry, or that dropped it when full.
+In ``t_lbist_pops`` the full FIFO meets the last push of the run, so SNAP_OVF
+alone shows whether that push was kept. On a FIFO with one entry both edges
+leave the same contents, and only the full and empty cases tell them apart.
 
 Every interrupted run (``interrupt_run`` of the environment) compares the
 pulses up to ``t0`` with the model's schedule, checks the release of section
@@ -236,8 +265,8 @@ at their reset values.
 4 Corner cases
 ==============
 
-The corner cases below come from the ownership handshake and are tested as
-listed.
+The corner cases below come from the ownership handshake and the table of
+requests that meet, and are tested as listed.
 
 .. table:: Handshake corner cases
 
@@ -254,20 +283,109 @@ listed.
    ``rst_ni`` sampled at the grant edge                     ``t_lbist_resets``: no isolation
    revoke on the last pulse of a train                      ``t_lbist_abort``
    first capture at speed with ``S`` = 1 and ``D`` = 1      ``t_lbist_signature``, setting 3
+   grant raised in the cycle in which request falls         ``t_cmp_abort_phases``: grant ignored, no
+                                                            isolation, BUSY without PART_FREE and START
+                                                            refused while it is held, no request until it is
+                                                            low, ABORTED
+   grant falling after the last shift pulse of a stream     ``t_cmp_late_revoke``: owed beats delivered in
+   run                                                      order, DONE and RUN_END, release from the last
+                                                            pulse
+   grant falling the edge before the last shift pulse       ``t_cmp_late_revoke``: revoke, no last pulse, owed
+                                                            beats flushed, REVOKED
+   abort during the flush of a revoke                       ``t_cmp_abort_phases``: REVOKED only, the revoke's
+                                                            release
+   SNAP_POP taking effect as a snapshot is pushed           ``t_lbist_pops``, written one edge before the
+                                                            push and at it. ``t_lbist_snapshots``, taking
+                                                            effect one edge before and after the push
+   abort after the last shift pulse of an LBIST run         ``t_lbist_abort``: ignored, DONE and PASS, the
+                                                            release from the last pulse
    =======================================================  ==================================================
 
 5 Cover points
 ==============
 
-The port checker covers a two-pulse and a four-pulse train, a release with
-reset and a revoke. The tests reach every fault kind, release cause and phase
-listed in section 3, which the test logs name run by run.
+The cover points are counted by ``make coverage``, which builds in Verilator
+with coverage every test of sections 3 and 7.5 at the default size, and the
+unit tests of the partition domain and the register file, each with the flags
+and seeds of its own Verilator check. Every cover point must be hit. Four of
+them are in the port checker of section 2.5. The others are in the cover
+modules of the coverage build, which are bound to the boundary, the
+controller, the response path and the stream port, and follow the interface
+specification's table of requests that meet (section 11).
+
+The ownership and LBIST cover points are listed below with the tests that hit
+them. The stream cover points are in section 7.6.
+
+.. table:: Ownership and LBIST cover points
+
+   ============================  ===========================================================  ===================================
+   Cover point                   Case                                                         Hit by
+   ============================  ===========================================================  ===================================
+   ``c_train_two``               capture train of two pulses                                  ``t_lbist_signature``,
+                                                                                              ``t_lbist_faults``
+   ``c_train_four``              capture train of four pulses                                 ``t_lbist_signature``,
+                                                                                              ``t_lbist_release``
+   ``c_release``                 partition reset in a release                                 every test that ends a run
+   ``c_revoke``                  grant low while request and isolation are high               ``t_lbist_abort``,
+                                                                                              ``t_lbist_release``
+   ``c_grant_meets_abort``       abort and grant sampled at the same edge                     ``t_lbist_abort``,
+                                                                                              ``t_cmp_abort_phases``
+   ``c_grant_as_request_falls``  grant raised in the cycle in which request falls             ``t_cmp_abort_phases``,
+                                                                                              ``unit-lbist-own``
+   ``c_abort_waiting``           abort while waiting for grant                                ``t_lbist_abort``,
+                                                                                              ``t_lbist_release``
+   ``c_abort_unpulsed``          abort while owned, before the first test pulse               ``t_lbist_abort``, ``t_cmp_abort``
+   ``c_revoke_unpulsed``         revoke before the first test pulse                           ``t_lbist_abort``,
+                                                                                              ``t_lbist_release``
+   ``c_abort_shift``             abort in a load                                              ``t_lbist_abort``, ``t_cmp_abort``
+   ``c_abort_capture``           abort during a capture train                                 ``t_lbist_abort``,
+                                                                                              ``t_lbist_release``
+   ``c_abort_unload``            abort in the unload pass                                     ``t_lbist_abort``,
+                                                                                              ``t_cmp_abort_phases``
+   ``c_abort_lbist_end``         abort after the last shift pulse of an LBIST run             ``t_lbist_abort``
+   ``c_release_end``             release at the end of a run                                  every test that completes a run
+   ``c_release_abort``           release on an abort after a test pulse                       ``t_lbist_abort``,
+                                                                                              ``t_lbist_release``
+   ``c_release_revoke``          release on a revoke after a test pulse                       ``t_lbist_abort``,
+                                                                                              ``t_cmp_late_revoke``
+   ``c_release_reset``           release on ``rst_ni`` while requesting or owning             ``t_lbist_resets``, ``t_cmp_reset``
+   ``c_release_meets_abort``     abort during the settle time or reset of a release           ``t_lbist_abort``, ``t_cmp_abort``
+   ``c_release_meets_revoke``    grant falling during the settle time or reset of a release   ``t_lbist_abort``,
+                                                                                              ``t_cmp_late_revoke``
+   ``c_release_meets_reset``     ``rst_ni`` falling during the settle time or reset           ``t_lbist_abort``,
+                                                                                              ``unit-lbist-own``
+   ``c_pop_meets_push``          SNAP_POP while a snapshot is pushed, FIFO neither empty      ``t_lbist_pops``
+                                 nor full
+   ``c_pop_meets_push_full``     the same on a full FIFO                                      ``t_lbist_pops``
+   ``c_pop_meets_push_empty``    the same on an empty FIFO                                    ``t_lbist_pops``
+   ============================  ===========================================================  ===================================
+
+5.1 Line and branch coverage
+----------------------------
+
+Line and branch coverage of the subsystem is measured by ``make coverage`` on
+every file of its file list, from the subsystem's runs alone, and is judged
+apart from the manager's. Lines and branches must each reach 90%. The default
+arms of the controller's and the clock controller's state decodes are
+excluded, because their named states fill every encoding of the state
+register. The clock gate holds only the cell instance and has no coverage
+points. The measured figures are given below.
+
+.. table:: Subsystem coverage
+
+   ================  =======================  ==================
+   Figure            Value                    Check
+   ================  =======================  ==================
+   lines             702 of 702 (100.0%)      ``make coverage``
+   branches          307 of 307 (100.0%)      ``make coverage``
+   cover points      32 of 32                 ``make coverage``
+   ================  =======================  ==================
 
 6 Results
 =========
 
 The results of ``make lbist-tests`` are listed below, with the unit checkers
-of the design and the port checker bound.
+of the design and both port checkers bound.
 
 .. table:: Test results
 
@@ -276,6 +394,9 @@ of the design and the port checker bound.
    =============================  =========  =========
    ``t_lbist_signature``          pass       pass
    ``t_lbist_signature``, small   pass       pass
+   ``t_lbist_registers``, small   pass       pass
+   ``t_lbist_resets``, small      pass       pass
+   ``t_lbist_snapshots``, small   pass       pass
    ``t_lbist_faults``             pass       pass
    ``t_lbist_xcells``             pass       pass
    ``t_lbist_snapshots``          pass       pass
@@ -283,6 +404,7 @@ of the design and the port checker bound.
    ``t_lbist_abort``              pass       pass
    ``t_lbist_resets``             pass       pass
    ``t_lbist_release``            pass       pass
+   ``t_lbist_pops``               pass       pass
    =============================  =========  =========
 
 The measured figures are given below.
@@ -296,6 +418,7 @@ The measured figures are given below.
    worst release, revoke or ``rst_ni`` to request low   31 cycles   ``lbist-release``
    LBIST pattern, ``D`` 1, ``L`` 100, ``S`` 4, ``N`` 2  110 cycles  ``lbist-signature``
    LBIST pattern, ``D`` 3, ``L`` 20, ``S`` 3, ``N`` 2   70 cycles   ``lbist-signature``
+   snapshot push after its load's last shift pulse      1 edge      ``lbist-pops``
    ===================================================  ==========  =======================
 
 7 Compression and bypass
@@ -361,11 +484,12 @@ listed below.
    ``run``         random gaps on both sides, valid held until a beat is accepted, random
                    data while valid is low, then 16 cycles with ready high in which any
                    further output beat is an error. A take limit stops taking output
-                   beats after a given count
+                   beats after a given count, and a send limit stops sending input beats
    ``run_fixed``   no flow control: the first beat at ``g + 3``, each pattern's beats on
                    consecutive cycles, then ``S + N + 1`` idle cycles, ready checked high on
                    every send cycle and low on every idle one, output always ready
    ``fill``        beats offered with the output held not ready, for the abort test
+   ``drain``       output ready and input idle for a given number of cycles
    ==============  ========================================================================
 
 Every output beat is compared with the prediction in order. No output beat
@@ -377,12 +501,27 @@ three edges after the beat moved on, taken at the next edge), and in
 -----------------------
 
 The stream port checker (``cist_lbist_stream_port_chk``) is bound to
-``cist_lbist_top``. It follows MODE, CHAIN_LEN, PATTERN_COUNT and INIT_BEATS
-from the APB writes that complete without PSLVERR, takes the run's beat count
-when request rises, and counts input and output beats from there. An abort,
-a revoke before the unload pass has been sent, or ``rst_ni`` flushes the
-count. A revoke after that falls within the release, and the run's count is
-then not checked. Its properties are listed below.
+``cist_lbist_top``. It follows MODE, CHAIN_LEN, PATTERN_COUNT, INIT_BEATS and
+CAPTURE from the APB writes that complete without PSLVERR, takes the run's
+settings when request rises, and counts input beats, output beats and shift
+pulses from there. An abort or ``rst_ni`` flushes the count. A revoke flushes
+it only before the run's last shift pulse. A revoke after that pulse falls
+within the release, the owed beats must still come out, and the run's count is
+checked. A revoke one pulse before the end is judged at the next edge, once the
+pulse at the revoke edge is known, and if that pulse was the last one the
+run's count is not checked.
+
+The checker also checks every capture train of every mode. A capture window
+opens with the shift pulse at which scan enable falls and closes when scan
+enable rises. After the last shift pulse of load ``p`` (``p < P``) the window
+holds that pattern's train: ``N`` pulses on consecutive edges on exactly the
+selected domains, or no pulse for a zero domain mask. In compression mode
+``N`` and the domain mask are decoded from the header beats that the tester
+sent for the pattern. In LBIST and bypass mode they are CAPTURE as it stood at
+the start of the run. Every other window, and every window after an abort, a
+revoke or ``rst_ni``, holds no capture pulse, except the one at the cause's
+own edge, and a train cut short is not counted. Each log gives the number of
+trains checked in full (``stream trains``). Its properties are listed below.
 
 .. table:: Stream port properties
 
@@ -399,6 +538,14 @@ then not checked. Its properties are listed below.
    a_run_length            ready low once the run's last input beat has been accepted
    a_capture_gap           ready low from a pattern's last beat until scan enable rises again
    a_run_complete          a finished run gave one output beat for every input beat
+   a_capture_in_window     capture pulses only in a pattern's own capture window, before any
+                           release cause
+   a_train_header_seen     a compression pattern's capture only after its header was sent
+   a_train_domains_exact   every capture pulse on exactly the pattern's domains, no more than
+                           ``N`` of them
+   a_train_pulses_exact    a train that is not cut short has exactly ``N`` pulses, none for a
+                           zero domain mask
+   a_train_consecutive     the pulses of a train on consecutive edges
    ======================  ======================================================================
 
 7.5 Tests
@@ -412,6 +559,9 @@ Every run of these tests ends with the checks below, besides its own:
 - on the port trace, every shift pulse at least ``D`` cycles after the
   previous pulse and ``S`` cycles after scan enable rose, and as many shift
   and capture pulses as in the model.
+
+A run cut short by an abort, a revoke or ``rst_ni`` ends with the checks of
+its own test instead.
 
 The compression and bypass tests are listed below. Each runs as the check
 ``lbist-<name>`` in the simulator and ``lbist-<name>-vl`` in Verilator, where
@@ -446,6 +596,25 @@ The compression and bypass tests are listed below. Each runs as the check
    ``t_byp_stuck``         a stuck-at-0 or stuck-at-1 cell in one chain: the bypass unloads differ from the
                            fault-free model only at the cell's own beat and channel, computed independently
                            from the chain lengths. Also run at the smallest size
+   ``t_cmp_abort_phases``  an abort in every phase of a compression run (waiting for grant, at the grant
+                           edge, owned before any beat, in the first pattern's header before any pulse, in a
+                           later header, in the initialisation beats, in the shift beats, in a capture train,
+                           in the unload pass) and in bypass (owned, shift, train, unload): ready and valid
+                           low from ``t0`` until the partition is free, the release of section 4.4 with or
+                           without reset as a pulse came before ``t0``, the request fall to the cycle, a
+                           train cut short, ABORTED, RUN_END and ``irq_o``, the beats taken before ``t0``
+                           equal to the model, and a new run equal to the model. Also a grant raised in the
+                           cycle in which request falls after an abort (ignored, no isolation, BUSY and a
+                           refused START while it is held), and an abort whose ``t0`` falls in the flush of a
+                           revoke (REVOKED only), in both modes
+   ``t_cmp_late_revoke``   the output held so that four beats are owed after the last shift pulse, and grant
+                           sampled low at the edge after that pulse, mid-release, and at the edge at which
+                           request falls: every owed beat delivered with the model's data in order, STATUS
+                           with DONE and PART_FREE only, RUN_END and ``irq_o`` from the edge after the last
+                           beat was taken and not before, and the release of section 4.4 from the last
+                           pulse. Grant sampled low at the edge before the last shift pulse: no last pulse,
+                           ready and valid low, the owed beats flushed, REVOKED, and a new run equal to the
+                           model. All in compression and in bypass mode
    ``t_cmp_abort``         six beats in with the output held not ready, no seventh accepted, abort, ready and
                            valid low until the partition is free, ABORTED, then a new run equal to the model
                            from its first beat. Then an abort after the last shift pulse with four output
@@ -465,20 +634,47 @@ The compression and bypass tests are listed below. Each runs as the check
                            ``P`` = 1, every output beat and the shift pulse count at the partition
    ======================  ==================================================================================
 
+The flush with the output FIFO full is reached by the first case of
+``t_cmp_abort``, and the abort after the last shift pulse with beats owed by
+its second case. Every release cause comes in both modes: the end of every
+completed run, the aborts of ``t_cmp_abort`` and ``t_cmp_abort_phases``, the
+revokes of ``t_cmp_abort`` and ``t_cmp_late_revoke``, and ``rst_ni`` in
+``t_cmp_reset``.
+
 7.6 Cover points
 ----------------
 
 The stream port checker counts the cycles with a full output FIFO and valid
 high, with ready high and no beat offered, with an output beat held by the
 tester, and the flushes with beats outstanding. It prints the counts at the
-end of every run (``stream cover``), and the tests above reach each of them.
+end of every run (``stream cover``), because only the coverage build counts
+cover properties. The stream cover points of the checker and of the cover
+modules of section 5 are listed below with the tests that hit them in
+``make coverage``.
+
+.. table:: Stream cover points
+
+   =========================  ========================================================  ===============================
+   Cover point                Case                                                      Hit by
+   =========================  ========================================================  ===============================
+   ``c_fifo_full``            input beat offered with six beats outstanding             ``t_cmp_stalls``, ``t_byp_long``
+   ``c_input_gap``            input ready with no beat offered                          ``t_cmp_stalls``, ``t_cmp_cube``
+   ``c_output_stall``         output beat held by the tester                            ``t_cmp_stalls``, ``t_byp_stuck``
+   ``c_flush_outstanding``    flush with beats outstanding                              ``t_cmp_abort``, ``t_cmp_reset``
+   ``c_abort_header``         abort during a pattern's header beats                     ``t_cmp_abort``,
+                                                                                        ``t_cmp_abort_phases``
+   ``c_abort_init``           abort during the initialisation beats                     ``t_cmp_abort_phases``
+   ``c_abort_drain``          abort after the last shift pulse with output beats owed   ``t_cmp_abort``
+   ``c_abort_flush``          abort during a flush                                      ``t_cmp_abort_phases``
+   ``c_flush_full``           flush with the output FIFO full                           ``t_cmp_abort``
+   =========================  ========================================================  ===============================
 
 7.7 Results
 -----------
 
 The results of ``make lbist-stream-tests`` are listed below. Every check
 passes in both simulators, with the unit checkers and both port checkers
-bound.
+bound, and the stream port checker checks every capture train of every run.
 
 .. table:: Compression and bypass results
 
@@ -492,6 +688,8 @@ bound.
    ``t_cmp_xmask``             pass       pass
    ``t_cmp_capture``           pass       pass
    ``t_cmp_abort``             pass       pass
+   ``t_cmp_abort_phases``      pass       pass
+   ``t_cmp_late_revoke``       pass       pass
    ``t_cmp_reset``             pass       pass
    ``t_cmp_modes``             pass       pass
    ``t_cmp_nofc``              pass       pass

@@ -3,8 +3,9 @@
 # check.sh : run one check, log it and record its result
 # ============================================================================
 # Usage: check.sh NAME COMMAND...
-# The check passes only when the command exits 0 and, if its log names a
-# result line "PASS NAME" or "FAIL NAME", that line says PASS.
+# The check passes only when the command exits 0, its log holds no Verilator
+# error and, if it names a result line "PASS NAME" or "FAIL NAME", that line
+# says PASS.
 set -u
 name=$1
 shift
@@ -15,6 +16,11 @@ rc=$?
 result=PASS
 [ $rc -eq 0 ] || result=FAIL
 if grep -q "^FAIL " "$log"; then
+  result=FAIL
+fi
+# Verilator prints a failed assertion as %Error and exits 0 while the count
+# stays below +verilator+error+limit
+if grep -q "%Error" "$log"; then
   result=FAIL
 fi
 echo "$result" >build/results/$name

@@ -9,6 +9,8 @@ COVERAGE_FLAGS   := --coverage-line --coverage-user dv/cov/cist_cov.vlt
 COVERAGE_POINTS  := dv/cov/cist_cover.sv
 COVERAGE_REPORT  := python3 dv/cov/cov_report.py
 
+include dv/cov/lbist_cov.mk
+
 # ============================================================================
 # Unit tests
 # ============================================================================
@@ -57,6 +59,7 @@ $(COVERAGE_DIR)/unit-%.done:
 	  $(COVERAGE_DIR)/unit/$*/tb $$(echo $$run | tr , ' ') +verilator+error+limit+1000 \
 	    +verilator+coverage+file+$(COVERAGE_DIR)/data/unit-$*-$$index.dat \
 	    >$(COVERAGE_DIR)/logs/unit-$*-$$index.log 2>&1 \
+	    && ! grep -q "%Error" $(COVERAGE_DIR)/logs/unit-$*-$$index.log \
 	    || { echo "FAIL run unit-$* $$run"; status=1; }; \
 	done; \
 	[ $$status -eq 0 ] && touch $@
@@ -83,6 +86,7 @@ $(COVERAGE_DIR)/top-%.done:
 	@$(COVERAGE_DIR)/top/$*/sim +lib=$(TB_LIB) \
 	  +verilator+coverage+file+$(COVERAGE_DIR)/data/top-$*.dat \
 	  >$(COVERAGE_DIR)/logs/top-$*.log 2>&1 \
+	  && ! grep -q "%Error" $(COVERAGE_DIR)/logs/top-$*.log \
 	  || { echo "FAIL run top-$*"; exit 1; }
 	@touch $@
 
@@ -95,7 +99,7 @@ COVERAGE_DONE := $(COVERAGE_TOPS:%=$(COVERAGE_DIR)/top-%.done) \
 
 coverage-runs: $(COVERAGE_DONE)
 
-coverage-report:
+coverage-manager-report:
 	@verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/data/*.dat
 	@verilator_coverage --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat
 	@rm -rf $(COVERAGE_DIR)/annotated
@@ -103,15 +107,36 @@ coverage-report:
 	  $(COVERAGE_DIR)/merged.dat >/dev/null
 	@$(COVERAGE_REPORT) --data $(COVERAGE_DIR)/merged.dat --exclude dv/cov/exclusions.txt \
 	  --points $(COVERAGE_POINTS) --holes $(COVERAGE_DIR)/holes.txt \
-	  --out $(COVERAGE_DIR)/summary.txt
+	  --out $(COVERAGE_DIR)/manager.txt
+
+# Each block is reported and judged on its own data, so the subsystem's runs
+# never change the manager's figures. A block without a report fails.
+COVERAGE_BLOCKS := manager:$(COVERAGE_DIR)/manager.txt lbist:$(LBIST_COVERAGE_DIR)/summary.txt
+
+coverage-report:
+	@rm -f $(COVERAGE_DIR)/manager.txt $(LBIST_COVERAGE_DIR)/summary.txt
+	@status=0; \
+	 $(MAKE) --no-print-directory coverage-manager-report >/dev/null || status=1; \
+	 $(MAKE) --no-print-directory coverage-lbist-report >/dev/null || status=1; \
+	 for block in $(COVERAGE_BLOCKS); do \
+	   file=$${block#*:}; \
+	   if [ -s $$file ]; then cat $$file; else echo "Block: $${block%%:*}"; \
+	     echo "Error: no report"; echo "FAIL coverage $${block%%:*}"; status=1; fi; \
+	   echo; \
+	 done >$(COVERAGE_DIR)/summary.txt; \
+	 if [ $$status -eq 0 ]; then echo "PASS coverage"; else echo "FAIL coverage"; fi \
+	   >>$(COVERAGE_DIR)/summary.txt; \
+	 cat $(COVERAGE_DIR)/summary.txt; \
+	 [ $$status -eq 0 ]
 
 # Every run is kept even when one fails, so the report shows what the others
 # reached, and the target still fails.
 coverage: images
-	@rm -rf $(COVERAGE_DONE) $(COVERAGE_DIR)/summary.txt $(COVERAGE_DIR)/data $(COVERAGE_DIR)/logs
+	@rm -rf $(COVERAGE_DONE) $(COVERAGE_DIR)/summary.txt $(COVERAGE_DIR)/data $(COVERAGE_DIR)/logs \
+	  $(LBIST_COVERAGE_DIR)/*.done $(LBIST_COVERAGE_DIR)/data $(LBIST_COVERAGE_DIR)/logs
 	@CHECK_TIMEOUT=$(COVERAGE_TIMEOUT) $(CHECK) coverage bash -c \
-	  '$(MAKE) --no-print-directory -k -j$(COVERAGE_JOBS) coverage-runs; runs=$$?; \
+	  '$(MAKE) --no-print-directory -k -j$(COVERAGE_JOBS) coverage-runs coverage-lbist-runs; runs=$$?; \
 	   $(MAKE) --no-print-directory coverage-report && [ $$runs -eq 0 ]'; \
 	  status=$$?; cat $(COVERAGE_DIR)/summary.txt 2>/dev/null; exit $$status
 
-.PHONY: coverage coverage-runs coverage-report
+.PHONY: coverage coverage-runs coverage-report coverage-manager-report

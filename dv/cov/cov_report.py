@@ -97,6 +97,16 @@ def excluded(ranges, name, line, arm=None):
                for first, last, only in ranges.get(name, ()))
 
 
+def read_scope(path, root):
+    names = set()
+    with open(path) as text:
+        for line in text:
+            line = line.split("//")[0].strip()
+            if line.startswith(root) and line.endswith((".sv", ".v")):
+                names.add(line)
+    return names
+
+
 # ----------------------------------------------------------------------------
 # Cover point names
 # ----------------------------------------------------------------------------
@@ -131,19 +141,21 @@ def cover_names(path):
 # ----------------------------------------------------------------------------
 
 
-def measure(path, ranges, points, root):
+def measure(path, ranges, points, root, scope):
     lines = collections.defaultdict(dict)
     branches = collections.defaultdict(collections.Counter)
-    user = collections.Counter()
+    user = collections.defaultdict(collections.Counter)
     dropped = set()
     for fields, count in read_points(path):
         name = fields.get("f", "")
         kind = fields.get("t", "")
         arm = fields.get("o")
-        if kind in ("user", "covergroup") and name == points:
-            user[fields["h"] if kind == "covergroup" else arm] += count
+        if kind in ("user", "covergroup") and name in points:
+            user[name][fields["h"] if kind == "covergroup" else arm] += count
             continue
         if not name.startswith(root) or kind not in ("line", "branch"):
+            continue
+        if scope is not None and name not in scope:
             continue
         line = int(fields["l"])
         if excluded(ranges, name, line, arm):
@@ -170,10 +182,12 @@ def row(name, line_hit, line_all, branch_hit, branch_all):
             f" {branch_hit:5}/{branch_all:<5} {percent(branch_hit, branch_all):5.1f}")
 
 
-def figures(lines, branches):
+def figures(lines, branches, scope):
     rows = [f"{'File':44} {'Lines':>17} {'Branches':>17}"]
     holes = []
     total = [0, 0, 0, 0]
+    for name in sorted((scope or set()) - set(lines) - set(branches)):
+        rows.append(f"{name:44} {'no points':>17}")
     for name in sorted(set(lines) | set(branches)):
         counts = [sum(1 for count in lines[name].values() if count), len(lines[name]),
                   sum(1 for count in branches[name].values() if count), len(branches[name])]
@@ -208,18 +222,26 @@ def missed_points(path, user):
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--block", default="manager")
     parser.add_argument("--data", required=True)
     parser.add_argument("--exclude", required=True)
-    parser.add_argument("--points", required=True)
+    parser.add_argument("--points", required=True, nargs="+")
     parser.add_argument("--out", required=True)
     parser.add_argument("--holes")
     parser.add_argument("--root", default="rtl/")
+    parser.add_argument("--scope", help="file list naming the measured files")
     args = parser.parse_args()
 
+    scope = read_scope(args.scope, args.root) if args.scope else None
     ranges, failed = resolve(read_exclusions(args.exclude))
-    lines, branches, user, dropped = measure(args.data, ranges, args.points, args.root)
-    report, holes, line_total, branch_total = figures(lines, branches)
-    listed, missed = missed_points(args.points, user)
+    lines, branches, user, dropped = measure(args.data, ranges, args.points, args.root, scope)
+    report, holes, line_total, branch_total = figures(lines, branches, scope)
+    listed, missed = 0, []
+    for points in args.points:
+        count, labels = missed_points(points, user[points])
+        listed += count
+        missed += labels
+    report.insert(0, f"Block: {args.block}")
 
     report.append(f"Excluded points: {len(dropped)}")
     report.append(f"Cover points: {listed}, not hit: {len(missed)}")
@@ -234,7 +256,7 @@ def main():
     if missed:
         failed.append(f"{len(missed)} cover points not hit")
     report += [f"Error: {text}" for text in failed]
-    report.append(("FAIL" if failed else "PASS") + " coverage")
+    report.append(("FAIL" if failed else "PASS") + f" coverage {args.block}")
 
     with open(args.out, "w") as out:
         out.write("\n".join(report) + "\n")
