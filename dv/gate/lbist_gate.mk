@@ -5,13 +5,10 @@
 LBIST_GATE_NETLIST ?= build/pnr/cist_lbist_top/results/asap7/cist_lbist_top/base/6_final.v
 LBIST_GATE_TIMEOUT ?= 1800
 
-# Harness without the checkers. The unit checkers bind to unit internals that
-# a netlist does not keep, and the stream port checker takes its size from
-# the parameters of cist_lbist_top, which a netlist does not have. The top's
-# own port checker stays in at the default size.
-LBIST_GATE_TB := $(filter-out %/cist_lbist_stream_port_chk.sv, \
-                   $(shell awk '$$1 == "-f" { while ((getline line < $$2) > 0) print line; next } \
-                     { print }' dv/lbist/tb/cist_lbist_tb.f))
+# Harness without the unit checkers, which bind to unit internals that a
+# netlist does not keep. Both port checkers stay in at the default size.
+LBIST_GATE_TB := $(shell awk '$$1 == "-f" { while ((getline line < $$2) > 0) print line; next } \
+                   { print }' dv/lbist/tb/cist_lbist_tb.f)
 
 # No macro models. The only one the subsystem uses is the clock gate cell,
 # which the kit's cell models already hold.
