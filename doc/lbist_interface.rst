@@ -426,7 +426,8 @@ When SNAP_CFG.EN is set with interval ``k``, the MISR is pushed into the
 snapshot FIFO after load ``j`` (``j >= 2``) whenever ``j - 1`` is a multiple
 of ``2^k``, and after load ``P + 1`` if ``P`` is not a multiple of ``2^k``.
 Each snapshot therefore holds the signature after the responses of a
-multiple of ``2^k`` patterns, and the last one holds the final signature. A
+multiple of ``2^k`` patterns, and the last one holds the final signature.
+The push takes effect at the edge after the last shift pulse of its load. A
 push into a full FIFO is dropped and sets STATUS.SNAP_OVF, which stays set
 until the next START. START empties the FIFO. SNAP_LO and SNAP_HI read the
 oldest entry (zero when empty), and a write of 1 to SNAP_POP that completes
