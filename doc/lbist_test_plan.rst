@@ -238,11 +238,11 @@ The smallest size (``NUM_CHAINS`` 16, ``NUM_CHANNELS`` 4, ``NUM_DOMAINS`` 1,
 ``t_lbist_registers``, ``t_lbist_resets`` and ``t_lbist_snapshots`` as the
 checks ``lbist-<name>-small`` and ``lbist-<name>-small-vl``.
 
-The specification does not give the edge at which a snapshot is pushed after
-its load. ``t_lbist_pops`` and ``t_lbist_snapshots`` therefore measure it from
-SNAP_COUNT in nine runs without pops, each with one STATUS read completing one
-edge later than in the run before, and take the push after every later load
-to come at the same distance from its last shift pulse. A SNAP_POP write that
+A snapshot is pushed at the edge after the last shift pulse of its load.
+``t_lbist_pops`` and ``t_lbist_snapshots`` measure that edge from SNAP_COUNT
+in nine runs without pops, each with one STATUS read completing one edge
+later than in the run before, check it after load 2, and take the push after
+every later load to come at the same distance from its last shift pulse. A SNAP_POP write that
 completes at edge ``w`` takes effect at ``w + 1``, so a pop that is to take
 effect at the push edge is written to complete one edge before it.
 

@@ -49,9 +49,9 @@ task automatic start_snapshot_run(cist_lbist_tb_run_cfg cfg, output longint g);
   g = tb.env.trace.find_grant(tb.env.start_edge + 1);
 endtask
 
-// The specification does not give the edge of a push after its load, so it
-// is measured once from SNAP_COUNT: a read that completes at edge e shows
-// the FIFO as it was after edge e - 1.
+// The push edge after a load is measured once from SNAP_COUNT and checked
+// against the specification: a read that completes at edge e shows the FIFO
+// as it was after edge e - 1.
 task automatic measure_push_delay(cist_lbist_tb_run_cfg cfg);
   logic   [31:0] status;
   longint        g;
@@ -77,6 +77,8 @@ task automatic measure_push_delay(cist_lbist_tb_run_cfg cfg);
   tb_check(first_seen > 0, $sformatf("no push seen within 8 edges of load 2 (%0d)", first_seen));
   push_delay = first_seen - 1;
   $display("push after load 2 at its last shift pulse + %0d", push_delay);
+  tb_check(push_delay == 1, $sformatf(
+           "push after load 2 at its last shift pulse + %0d, expected + 1", push_delay));
 endtask
 
 // One run with a pop taking effect at the edge of push 'met' plus 'offset'.
