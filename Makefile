@@ -34,6 +34,8 @@ help:
 	@echo "make pnr       layout of every unit, equivalence and gate-level runs"
 	@echo "make pnr-layout  layout of every unit with the sign-off table"
 	@echo "make pnr-eqv   routed unit netlists proved equal to their RTL"
+	@echo "make pnr-lbist logic BIST subsystem layout with its sign-off table"
+	@echo "make pnr-eqv-lbist  routed subsystem netlist proved equal to its RTL"
 	@echo "make synth-eqv unit netlists synthesized alone proved equal to their RTL"
 	@echo "make gate-smoke, gate-xreset"
 	@echo "               one-cluster netlist: top-level tests, outputs known after reset"
@@ -156,6 +158,7 @@ include syn/synth.mk
 -include syn/lbist.mk
 -include syn/eqv.mk
 -include dv/gate/gate.mk
+-include dv/gate/lbist_gate.mk
 
 synth:
 	@test -d "$(SYN_LIB_DIR)" || { echo "synth: no ASAP7 libraries in '$(SYN_LIB_DIR)' (set FLOW_HOME)"; exit 1; }
@@ -170,12 +173,14 @@ synth:
 
 include pnr/pnr.mk
 
-# Sign-off: every unit laid out, each routed netlist proved equal to its RTL,
-# and the one-cluster netlist run from a random state and from X. The
+# Sign-off: every unit of the manager and the logic BIST subsystem laid out,
+# each routed netlist proved equal to its RTL, and the manager's one-cluster
+# netlist and the subsystem's netlist run from a random state and from X. The
 # equivalence and gate-level steps run even when a layout fails.
 pnr:
-	@$(MAKE) --no-print-directory pnr-layout; layout=$$?; \
-	 $(MAKE) --no-print-directory -k pnr-eqv gate-smoke gate-xreset; rest=$$?; \
+	@$(MAKE) --no-print-directory -k pnr-layout pnr-lbist; layout=$$?; \
+	 $(MAKE) --no-print-directory -k pnr-eqv pnr-eqv-lbist gate-smoke gate-xreset \
+	   gate-lbist-smoke gate-lbist-xreset; rest=$$?; \
 	 [ $$layout -eq 0 ] && [ $$rest -eq 0 ]
 
 .PHONY: pnr

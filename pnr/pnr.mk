@@ -7,6 +7,10 @@ include tools/pnr.mk
 PNR_UNITS := cist_core_slice cist_cluster_tester cist_regfile cist_sequencer \
              cist_lib_fetch cist_ring_head cist_fault_mgr cist_wrapper
 
+# The subsystem is laid out whole, with a flow config of its own
+PNR_LBIST                 := cist_lbist_top
+PNR_CONFIG_cist_lbist_top := pnr/lbist_config.mk
+
 PNR_DIR    := build/pnr
 PNR_CORES  ?= 3
 PNR_REPORT := python3 scripts/pnr_report.py
@@ -19,7 +23,7 @@ pnr_logs    = $(call pnr_work,$(1))/logs/asap7/$(1)/base
 # The flow is not built for parallel or keep-going make, so it gets none of
 # the flags of this make.
 pnr_flow = MAKEFLAGS= make --no-print-directory -f $(FLOW_HOME)/Makefile \
-             DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
+             DESIGN_CONFIG=$(CURDIR)/$(or $(PNR_CONFIG_$(1)),pnr/config.mk) \
              WORK_HOME=$(call pnr_work,$(1)) \
              PNR_UNIT=$(1) \
              NUM_CORES=$(PNR_CORES) \
@@ -53,7 +57,7 @@ pnr-$(1):
 .PHONY: pnr-$(1)
 endef
 
-$(foreach unit,$(PNR_UNITS),$(eval $(call pnr_unit_rule,$(unit))))
+$(foreach unit,$(PNR_UNITS) $(PNR_LBIST),$(eval $(call pnr_unit_rule,$(unit))))
 
 # ----------------------------------------------------------------------------
 # All units
@@ -65,3 +69,11 @@ pnr-layout:
 	 $(PNR_REPORT) $(PNR_DIR) $(PNR_UNITS) && exit $$status
 
 .PHONY: pnr-layout
+
+# ----------------------------------------------------------------------------
+# Logic BIST subsystem
+# ----------------------------------------------------------------------------
+
+pnr-lbist: pnr-$(PNR_LBIST)
+
+.PHONY: pnr-lbist

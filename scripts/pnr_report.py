@@ -117,13 +117,14 @@ def netlist_ports(path):
 
 
 # Each data port needs a minimum and a maximum delay. The written constraints
-# give one port per command.
+# give one port per command. Clock ports are left out, also the outputs that
+# carry a generated clock.
 def ports_without_delays(netlist, constraints):
     ports = netlist_ports(netlist)
     clocks = set()
     delays = {}
     for number, line in enumerate(read_lines(constraints), 1):
-        if line.startswith("create_clock"):
+        if line.startswith(("create_clock", "create_generated_clock")):
             clocks.update(re.findall(r"get_ports \{([^}]+)\}", line))
         elif line.startswith(("set_input_delay", "set_output_delay")):
             match = re.search(r" -(min|max) .*\[get_ports \{([^}]+)\}\]$", line)

@@ -93,3 +93,40 @@ synth-eqv:
 	 echo; $(call eqv_summary,synth-check); exit $$status
 
 .PHONY: pnr-eqv synth-eqv
+
+# ----------------------------------------------------------------------------
+# Logic BIST subsystem
+# ----------------------------------------------------------------------------
+
+EQV_LBIST_DIR := build/eqv-lbist
+
+# The clock gates instantiate ICGx1 by name. The cell is kept as a box in
+# both designs and compared at its pins, like the manager's macros.
+EQV_LBIST_BOXES := dv/macros/ICGx1_ASAP7_75t_R.sv
+
+# An x of the RTL may take any value here. The reference holds x at the
+# defaults of complete case statements and where the snapshot and output
+# FIFOs index past their last slot, which their pointers never reach (the
+# FIFO proofs show the pointers in range at a depth that is no power of
+# two). With golden_x free the proof gave no answer, also with both resets
+# named.
+EQV_LBIST_SETTINGS = 'unit=cist_lbist_top' \
+                     'file_list=rtl/cist_lbist_top.f' \
+                     'libs=$(SYN_CELL_LIBS)' \
+                     'boxes=$(EQV_LBIST_BOXES)' \
+                     'clocks=clk_i' \
+                     'golden_x=dont_care' \
+                     'threads=$(EQV_THREADS)' \
+                     'budget=$(EQV_BUDGET)'
+
+EQV_LBIST_LAYOUT := $(call eqv_layout,cist_lbist_top)
+
+pnr-eqv-lbist:
+	@test -s $(EQV_LBIST_LAYOUT)/6_final.v || \
+	  { echo "$@: no routed netlist at $(EQV_LBIST_LAYOUT)/6_final.v (run make pnr-lbist first)"; exit 1; }
+	@$(EQV_RUN) $(EQV_LBIST_SETTINGS) \
+	  'netlist=$(EQV_LBIST_LAYOUT)/6_final.v' \
+	  'stages=$(EQV_LBIST_LAYOUT)/1_0_stages' \
+	  'work=$(EQV_LBIST_DIR)/routed'
+
+.PHONY: pnr-eqv-lbist
