@@ -5,14 +5,15 @@
 # Usage: tools/eqv.sh unit=NAME netlist=FILE work=DIR file_list=FILE
 #                     libs='LIB..' macro_libs='LIB..' clocks='PORT..'
 #                     [params='NAME=VALUE..'] [stages=DIR] [budget=SECONDS]
-#                     [threads=N]
+#                     [threads=N] [boxes='MODEL..'] [golden_x=free|dont_care]
 set -eu -o pipefail
 
-declare -A setting=([params]= [macro_libs]= [stages]= [budget]=3600 [threads]=1)
+declare -A setting=([params]= [macro_libs]= [stages]= [budget]=3600 [threads]=1 [boxes]= [golden_x]=free)
 for word in "$@"; do
   key=${word%%=*}
   case $key in
-    unit | netlist | work | file_list | libs | macro_libs | clocks | params | stages | budget | threads)
+    unit | netlist | work | file_list | libs | macro_libs | clocks | params | stages | budget | threads | \
+      boxes | golden_x)
       setting[$key]=${word#*=} ;;
     *)
       echo "eqv.sh: unknown setting '$word'" >&2
@@ -50,8 +51,18 @@ commands+=("read_rtl -top $unit")
 for param in ${setting[params]}; do
   commands+=("read_rtl -parameter $param")
 done
+
+# Library cells that the RTL instantiates by name can be kept as boxes too.
+# Each model file holds the module of the same name, which is read only for
+# its ports.
+box_names=()
+for model in ${setting[boxes]}; do
+  box_names+=("$(basename "${model%.*}")")
+  commands+=("read_rtl -blackbox ${box_names[-1]}")
+done
 files=$(awk '$1 == "-f" { while ((getline line < $2) > 0) print line; next } { print }' \
   "${setting[file_list]}" | sed 's/#.*//; s,//.*,,' | xargs)
+files+=" ${setting[boxes]}"
 commands+=("read_rtl {$files}" "write_reference -findings $work/in/ref.found $work/in/ref.v")
 if ! gatesyn -e "${commands[@]}" >"$work/out/ref.log" 2>&1; then
   tail -n 20 "$work/out/ref.log" >&2
@@ -67,6 +78,49 @@ if [[ -n ${setting[stages]} && -d ${setting[stages]} ]]; then
   hints="hints: ['in/stages']"
 fi
 
+# ----------------------------------------------------------------------------
+# Boxed library cells
+# ----------------------------------------------------------------------------
+
+# eqcheck refuses a box that shadows a library cell, so each library that
+# holds a boxed cell is copied without it. The synthesis stages name the cell
+# too, and get the box declarations, or eqcheck leaves them out as hints.
+read -r -a libs <<<"${setting[libs]} ${setting[macro_libs]}"
+
+if ((${#box_names[@]} > 0)); then
+  mkdir -p "$work/in/lib"
+  for index in "${!libs[@]}"; do
+    lib=${libs[$index]}
+    if ! zcat -f "$lib" | grep -E "^\s*cell\s*\(\s*\"?($(IFS='|'; echo "${box_names[*]}"))\"?\s*\)" >/dev/null; then
+      continue
+    fi
+    copy=$work/in/lib/$(basename "${lib%.gz}")
+    zcat -f "$lib" | awk -v names="${box_names[*]}" '
+      BEGIN { count = split(names, list, " "); for (i = 1; i <= count; i++) drop[list[i]] = 1 }
+      !skip && /^[ \t]*cell[ \t]*\(/ {
+        name = $0
+        sub(/^[ \t]*cell[ \t]*\([ \t]*"?/, "", name)
+        sub(/"?[ \t]*\).*$/, "", name)
+        if (name in drop) { skip = 1; depth = 0 }
+      }
+      skip {
+        opened = gsub(/\{/, "{"); closed = gsub(/\}/, "}")
+        depth += opened - closed
+        if (depth <= 0 && opened + closed > 0) skip = 0
+        next
+      }
+      { print }' >"$copy"
+    libs[$index]=in/lib/$(basename "$copy")
+  done
+
+  if [[ -n $hints ]]; then
+    declarations=$(grep -v 'generated-by' "$work/in/ref.v.boxes")
+    awk -F'\t' '$1 == "stage" { print $3 }' "$work/in/stages/ladder.txt" | while read -r stage; do
+      printf '%s\n' "$declarations" >>"$work/in/stages/$stage"
+    done
+  fi
+fi
+
 quote_list() {
   local item out=
   for item in "$@"; do
@@ -79,7 +133,6 @@ quote_list() {
 # Job
 # ----------------------------------------------------------------------------
 
-read -r -a libs <<<"${setting[libs]} ${setting[macro_libs]}"
 read -r -a clocks <<<"${setting[clocks]}"
 
 # A unit with two clocks needs the control rule off, which leaves glitches
@@ -92,7 +145,7 @@ read -r -a clocks <<<"${setting[clocks]}"
   echo "verilog_design2_top: $unit"
   echo "liberty_files: $(quote_list "${libs[@]}")"
   echo "mode: replace"
-  echo "golden_x: free"
+  echo "golden_x: ${setting[golden_x]}"
   echo "coarse_cells: true"
   echo "clock: $(quote_list "${clocks[@]}")"
   if ((${#clocks[@]} > 1)); then
