@@ -17,9 +17,9 @@ equivalence flows. The VERSION register reads 1.0. What the release does not
 meet is listed under Known issues.
 
 The repository also holds a second block, the logic BIST and
-scan-compression subsystem, which has its own top level, file list,
-specification, register header and tests, and shares the common wrappers,
-the Makefile and CI (see its section below).
+scan-compression subsystem, also at release 1.0. It has its own top level,
+file list, specification, register header and tests, and shares the common
+wrappers, the Makefile and CI (see its section below).
 
 ## Block diagram
 
@@ -88,13 +88,13 @@ Everything runs from the repository root.
 | `make test` | unit and top-level tests of both blocks (the manager's at one cluster), in both simulators |
 | `make elab` | structural check of both blocks: no latch, loop, undriven or multiply driven net |
 | `make test-vl` | the one-cluster top-level tests in Verilator |
-| `make coverage` | line, branch and cover-point coverage in Verilator |
-| `make formal` | formal proofs and the same properties in simulation |
+| `make coverage` | line, branch and cover-point coverage of both blocks in Verilator, each block judged on its own |
+| `make formal` | formal proofs of both blocks and the same properties in simulation |
 | `make mutants` | the 66 deliberate test bugs of `dv/mutants/mutants.tsv`, 36 in the manager and 30 in the subsystem |
 | `make mutant-eqv-m34`, `-m35`, `-m36` | the wrapper mutants against the RTL on free clocks |
-| `make model` | Murphi models of the claim protocol, the buffer handoff and the subsystem's partition handshake (outside CI) |
+| `make model` | Murphi models of the claim protocol, the buffer handoff and the subsystem's partition handshake (outside CI, needs Debian's `rumur`) |
 | `make synth` | full-size synthesis and timing at the ASAP7 slow corner |
-| `make pnr` | sign-off: `pnr-layout`, then `pnr-eqv`, `gate-smoke` and `gate-xreset` (outside CI) |
+| `make pnr` | sign-off of both blocks: `pnr-layout` and `pnr-lbist`, then `pnr-eqv`, `pnr-eqv-lbist`, `gate-smoke`, `gate-xreset`, `gate-lbist-smoke` and `gate-lbist-xreset` (outside CI) |
 | `make pnr-layout` | synthesis, layout and sign-off table of every unit; `make pnr-<unit>` runs one |
 | `make pnr-eqv` | equivalence of each unit's routed netlist with its RTL, after the layout in the same clone |
 | `make synth-eqv` | the same on each unit synthesized alone, without a layout |
@@ -103,7 +103,7 @@ Everything runs from the repository root.
 | `make test-full` | the top-level tests of `dv/tb/tb.mk` at 16 clusters |
 | `make abort-full`, `make jobloss`, `make coverage-target`, `make stretch`, `make delivery`, `make campaign` | the full-size measurements below |
 | `make images` | snippets, commit logs, golden signatures and images |
-| `bash .ci/run` | what CI runs, ending with `N passed, N failed` (201 passed, 0 failed and no known issue in a fresh clone, in about 21 minutes on 8 cores) |
+| `bash .ci/run` | what CI runs, ending with `N passed, N failed` (230 passed, 0 failed and no known issue in a fresh clone with an empty HOME, in about 25 minutes on 8 cores) |
 
 The house tools and their commands are in [tools/](tools/README.rst).
 
@@ -259,8 +259,8 @@ of the release RTL.
 | Top-level tests at one cluster (smoke, pass-through, AXI latency, image errors, resets, aborts, rotation, the grant in the rotate cycle, epochs, faults, wrapper, targets) | pass | `make test` |
 | Top-level tests of `dv/tb/tb.mk` at 16 clusters (smoke, pass-through, AXI latency, image errors, first cycle after reset, image delivery, aborts, faults) | 8 of 8 pass. `t_passthru` waits for its epoch up to 19.3 M cycles, the coverage model's 99.9th percentile of the time to the last pair (`make stoch-passthru`) plus 10%, and its epoch closed complete after 3,810,720 cycles with all 384 pairs passed | `make test-full` |
 | Fault campaign at 16 clusters: 16 permanent faults (4 of each kind) under 70% load | all 16 quarantined in their first epoch, none in the fault-free run | `make campaign` |
-| Formal proofs (ownership, abort bound, slot accounting, FIFOs, exactly-once recording, wrapper crossing) | 30 of 30 pass (19 proofs, cover and reach checks, 10 simulation runs of the same properties). The token order through the wrapper crossing is proved by k-induction with invariants on its pointers and handshake | `make formal` |
-| Line and branch coverage of `rtl/` in Verilator, unit and one-cluster top-level tests | 99.8% of lines, 99.2% of branches, 77 of 77 cover points | `make coverage` |
+| Formal proofs (ownership, abort bound, slot accounting, FIFOs, exactly-once recording, wrapper crossing) | 30 of 30 pass (19 proofs, cover and reach checks, 10 simulation runs of the same properties). The token order through the wrapper crossing is proved by k-induction with invariants on its pointers and handshake. The search that reaches the fault manager's recording path runs on a 16-entry library, whose pass map clears take 16 cycles instead of 256, and breaks its assertion at step 37 | `make formal` |
+| Line and branch coverage of the manager's RTL in Verilator, unit and one-cluster top-level tests | 99.8% of lines, 99.2% of branches, 77 of 77 cover points | `make coverage` |
 | Mutants (36 deliberate test bugs, 6 of them in the wrapper) | 33 killed, 3 proved equivalent (m22, m35, m36), none waived | `make mutants`, `make mutant-eqv-m35`, `make mutant-eqv-m36` |
 | Murphi models of the claim protocol and the buffer handoff | pass, with every switched-off rule failing as expected | `make model` |
 | Equivalence of each unit's routed netlist with its RTL, 8 units at the 16-cluster parameters | 8 of 8 equivalent, on the layouts of the table under Layout | `make pnr-eqv` in `make pnr` |
@@ -307,9 +307,9 @@ interface specification ([doc/lbist_interface.rst](doc/lbist_interface.rst)),
 the test plan ([doc/lbist_test_plan.rst](doc/lbist_test_plan.rst)) and the
 testbench in `dv/lbist/`. Its review findings are in section 4 of the review
 record. The phase shifter taps are a constant table written by
-`scripts/lbist/taps.py`. The subsystem is feature complete and its VERSION
-register reads 0.1. Its coverage, formal proofs, layout and sign-off runs are
-not done yet (Known issues).
+`scripts/lbist/taps.py`. This is release 1.0 of the subsystem, and its
+VERSION register reads 1.0. What the release does not meet is listed under
+Known issues.
 
 ### Block diagram
 
@@ -365,8 +365,9 @@ not done yet (Known issues).
 ### Running
 
 The subsystem shares the Makefile and CI with the manager. `make lint`,
-`make test` and `make elab` cover both blocks, and `make mutants` runs the
-subsystem's rows. Its own targets are listed below.
+`make test`, `make elab`, `make coverage` and `make formal` cover both
+blocks, `make mutants` runs the subsystem's rows, and `make pnr` signs off
+both. Its own targets are listed below.
 
 | Command | What it does |
 |---|---|
@@ -376,28 +377,78 @@ subsystem's rows. Its own targets are listed below.
 | `make lbist-tests`, `make lbist-stream-tests` | the logic BIST and the compression and bypass top-level tests, in both simulators |
 | `make lbist-top` | every top-level test once in the simulator, in one check (the mutants' test) |
 | `make lbist-release-worst`, `make lbist-throughput` | the release and throughput figures below |
+| `make formal-lbist-own-c1d1` (also `-c4d1`, `-c4d2`, `-cover`) | ownership, handshake and release bound proofs of the partition domain |
+| `make formal-lbist-stream-order` (also `-reserve`, `-flush`, `-quiet`, `-cover`) | stream port proofs |
+| `make mutant-eqv-m39`, `-m62`, `-m45` | the three surviving mutants proved equal to the RTL (`-m40`, `-m63` and `-m46` show that the miters can fail) |
 | `make model-cist_lbist_own` | Murphi model of the handshake and release (part of `make model`) |
 | `make synth-lbist` | synthesis and timing at the default size, ASAP7 slow corner |
+| `make pnr-lbist` | synthesis, layout and sign-off table of the whole subsystem at its default size |
+| `make pnr-eqv-lbist` | equivalence of the routed netlist with the RTL, after `make pnr-lbist` |
+| `make gate-lbist-smoke`, `make gate-lbist-xreset` | top-level tests on the routed netlist from a random state, and every control output known after reset from X |
 
 ### Measured results
 
-Each figure below was measured on the RTL of this repository by the make
+Each figure below was measured on the RTL of this release by the make
 target beside it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Abort write to request low, worst over every phase (settle 15, reset width 16) | 48 cycles | 32 cycles | `make lbist-release-worst` |
-| Revoke or `rst_ni` to request low, worst over every phase | 48 cycles | 31 cycles | `make lbist-release` |
+| Revoke or `rst_ni` to request low, worst over every phase | 48 cycles | 31 cycles | `make lbist-release-worst` |
+| Release bound at every settle time (1 to 15) and reset width (4 to 16) | 48 cycles | proved for every setting at 16 chains, one and two domains | `make formal` (`formal-lbist-own-*`) |
 | LBIST pattern time on the ports, 12 settings at shift dividers 1, 3 and 16 | the specification's formula | equal in every setting (at divider 1, chain length 100, settle 4, two pulses: 110 cycles) | `make lbist-signature` |
 | Compression throughput at divider 1 with the output ready | one beat per cycle | 1.000 beats per cycle in and out | `make lbist-throughput` |
 | Test cubes encoded, care bits up to half of the injected bits, 8 to 15 initialisation beats | | 21 of 22 (the other system is inconsistent), 1,651 care bits confirmed in the chains | `make lbist-cmp-cube` |
 | Longest bypass load | 65,552 pulses | 65,552 pulses, unload matches the model | `make lbist-byp-long` |
-| Clock at the default size, slow corner, before layout | 333 MHz (3000 ps) | worst slack +1,085 ps at ideal clocks, layout estimate met with 1,147 ps to spare | `make synth-lbist` |
-| Area at the default size | about 2,500 flops, no RAM | 7,487 cells, 1,783 flops, no macros, 1,081 um2 | `make synth-lbist` |
+| Clock at the default size, slow corner, before layout | 333 MHz (3000 ps) | worst slack +460 ps at ideal clocks, layout estimate met with 410 ps to spare | `make synth-lbist` |
+| Clock after layout, WC and BC corners | 3000 ps | no negative setup or hold slack (table under Layout) | `make pnr-lbist` |
+| Area at the default size | about 2,500 flops, no RAM | 7,453 cells, 1,784 flops, no macros, 1,080 um2 before layout | `make synth-lbist` |
 
-The flops are mostly in the response path (925: the scan-out registers, the
-header, the MISR and a 9-entry snapshot FIFO) and in the register file (410:
-seeds, golden signature and chain mask).
+The flops are mostly in the response path (the scan-out registers, the
+header, the MISR and a 9-entry snapshot FIFO) and in the register file
+(seeds, golden signature and chain mask). Synthesis with the partition clocks
+of the layout's constraints reports less slack than the earlier run at
+ideal clocks on the same RTL (+1,085 ps), because the synchronous resets and
+the partition ports now meet the generated clocks' latency, and it still
+trades slack for area on a clock this loose.
+
+### Layout
+
+The subsystem has about 7,500 cells and is laid out whole at its default
+size by `make pnr-lbist`, with the same synthesis, router and stock flow as
+the manager's units, from one flow configuration (`pnr/lbist_config.mk`) and
+the block's one constraint file (`syn/cist_lbist_top.sdc`, which synthesis
+reads too). It is timed at 3000 ps on `clk` at the slow (WC) and fast (BC)
+corners after extraction.
+
+Each partition clock is declared as a generated clock at its `part_clk_o`
+port, behind the clock gate and the buffer that the router puts between the
+gate and the port, so the gate's insertion delay is part of its latency. The
+partition's ports (`scan_in_o`, `scan_out_i`, `scan_en_o`, `test_point_en_o`,
+`part_rst_no` and `part_iso_o`) are timed against every partition clock,
+because any chain, test point, reset or clamp of the partition can sit in
+any domain. The other ports, `part_clk_en_i` among them, are timed on a
+virtual clock that follows the `clk` tree. Every port keeps 20% of the period
+outside the block as its maximum delay and has a minimum delay of 50 ps. No
+timing exception is needed.
+
+The table below gives the sign-off table of `make pnr-lbist` on the RTL of
+this release, in the columns of the manager's table under Layout. Every data
+port has both delays, every power grid via is placed and no net touches
+another in extraction.
+
+| Block | Cells | Macros | Area (um2) | Utilisation | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Unrouted nets |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `cist_lbist_top` | 8,110 | 0 | 1,133 | 47.7% | 1,335.3 | 40.6 | 1,554.5 | 35.2 | 0 | 0 |
+
+The layout took about three minutes on three cores, and the equivalence
+check seven seconds. `make pnr` lays out both blocks, but the manager's
+units, whose RTL did not change, were not laid out again for this table.
+Their table is the one under Layout above. The hold slack at `scan_in_o`
+against the partition clocks is 107 ps at WC and 76 ps at BC. The
+partition's own clock tree beyond `part_clk_o` is not part of the layout, so
+its insertion delay must stay within that margin where the partition is
+integrated.
 
 ### Verification
 
@@ -407,29 +458,49 @@ their clock domains with chains shorter than the programmed length, a
 capture function that mixes cells across chains and domains and reads the
 partition's inputs, cells that capture X, and stuck-at, slow-to-rise and
 slow-to-fall faults. A system model drives live inputs whenever isolation is
-low, grants after random delays, revokes at random points and can raise grant
-as request falls. The reference model (`dv/lbist/ref/`) predicts signatures,
-snapshots, status, every output beat and the cycle timing of the ports, and
-encodes test cubes by solving the ring generator and phase shifter equations
-over GF(2). Every test runs in the simulator and in Verilator on fixed seeds
-with the bound checkers on.
+low, grants after random delays, revokes at random points or at a chosen
+edge, and can raise grant as request falls. The reference model
+(`dv/lbist/ref/`) predicts signatures, snapshots, status, every output beat
+and the cycle timing of the ports, and encodes test cubes by solving the ring
+generator and phase shifter equations over GF(2). The stream port checker
+takes each pattern's capture train from the header that the tester sent in
+compression mode, and from CAPTURE otherwise, and checks the pulse count and
+domains of every train. Every test runs in the simulator and in Verilator on
+fixed seeds with the bound checkers on.
 
 | Check | Result | Make target |
 |---|---|---|
 | Unit tests of the partition domain (2,000 runs a seed, every cause in every phase) and of the register file and header | pass | `make unit-lbist-own`, `make unit-lbist-regfile` |
-| Logic BIST top-level tests: signatures, faults, X cells, snapshots, registers, abort, resets, release | 8 of 8 pass in both simulators, and signatures at the smallest size | `make lbist-tests` |
-| Compression and bypass top-level tests: stalls, cubes, X behind the mask, capture control, abort with a full FIFO, subsystem reset mid-stream, mode changes, no flow control, throughput, stuck cell in bypass, longest bypass | 14 of 14 pass in both simulators, two also at the smallest size | `make lbist-stream-tests` |
+| Logic BIST top-level tests: signatures, faults, X cells, snapshots, pops meeting a push, registers, abort (also after the last shift pulse), resets, release | 9 of 9 pass in both simulators, and signature, registers, resets and snapshots also at the smallest size | `make lbist-tests` |
+| Compression and bypass top-level tests: stalls, cubes, X behind the mask, capture control, abort with a full FIFO, abort in every phase, grant after the last shift pulse, subsystem reset mid-stream, mode changes, no flow control, throughput, stuck cell in bypass, longest bypass | 14 of 14 pass in both simulators, two also at the smallest size | `make lbist-stream-tests` |
+| Line and branch coverage of `rtl/lbist/` and the clock gate wrapper in Verilator, unit and top-level tests | 100.0% of lines (702 of 702), 100.0% of branches (307 of 307), 32 of 32 cover points, with two default arms of complete state decodes excluded | `make coverage` |
+| Formal proofs at 16 chains: exclusive ownership, handshake and release within 48 cycles at every settle time and reset width (one and four channels, one and two domains), stream beat order, reservation, flush and quiet ports | 9 proofs and 2 cover checks pass, all unbounded (k-induction) | `make formal` |
+| The same properties as concurrent assertions in the simulator | pass on `t_lbist_abort`, `t_lbist_release`, `t_lbist_resets`, `t_cmp_abort` and `t_cmp_reset` (ownership, two also in Verilator) and on `t_cmp_stalls`, `t_cmp_abort`, `t_cmp_reset` and `t_cmp_throughput` (stream) | `make formal` |
 | Murphi model of the handshake and release | pass, and each of three switched-off rules gives its counterexample | `make model` |
-| Mutants of the subsystem (30 deliberate test bugs, m37 to m50, m52, m54 to m57, m59, m60 and m62 to m70) | 27 killed, m45 proved equivalent, m39 and m62 waived with their reasons | `make mutants`, `make mutant-eqv-m45` |
+| Mutants of the subsystem (30 deliberate test bugs, m37 to m50, m52, m54 to m57, m59, m60 and m62 to m70) | 27 killed, m39, m45 and m62 proved equivalent, none waived | `make mutants`, `make mutant-eqv-m39`, `-m45`, `-m62` |
+| Equivalence of the routed netlist with its RTL, the clock gate cell compared at its pins | equivalent | `make pnr-eqv-lbist` in `make pnr` |
+| `t_lbist_signature`, `t_cmp_stalls` and `t_cmp_cube` on the routed netlist, cell flip-flops at random start values, both port checkers bound | pass (4,878, 629 and 260 checks) | `make gate-lbist-smoke` in `make pnr` |
+| Routed netlist started from X, every control output checked in both halves of each cycle after reset through idle, register accesses, an LBIST, a compression and a bypass run | pass, every output known (165,388 checks) | `make gate-lbist-xreset` in `make pnr` |
+
+The ownership proof holds the clock controller, the boundary and the
+decompressor with every input from the controller and the register file
+free, so it holds for any controller. It allows exactly two changes of
+`scan_in_o` outside ownership, the clears to zero at START and at `rst_ni`
+that the specification states, with scan enable low. m39 and m62 change a
+reset value, and abc proves the whole subsystem with each copy equal to the
+RTL at every port from reset, under the APB4 requester rules with every other
+input free, at the default and the smallest size.
 
 The subsystem's review record is section 4 of
-[doc/design_review.rst](doc/design_review.rst), and the test plan gives the
-partition model's capture function, every test and its cover points.
+[doc/design_review.rst](doc/design_review.rst), which names the test or
+proof that covers each finding, and the test plan gives the partition
+model's capture function, every test and every cover point with the test
+that hits it.
 
 ## Known issues
 
-What release 1.0 of the manager and the logic BIST subsystem do not meet, or
-have not shown, is listed below.
+What release 1.0 of the manager and release 1.0 of the logic BIST subsystem
+do not meet, or have not shown, is listed below.
 
 | Item | Reason |
 |---|---|
@@ -437,10 +508,8 @@ have not shown, is listed below.
 | Analytic coverage model | the chain assumes exponential busy periods and predicts the 99% point earlier than measured. The Monte Carlo runs queue the jobs as the testbench does and are the prediction given above |
 | Loose cycle limits | the image builder sets 8 cycles per retired instruction plus 4000, where the slowest shared run took 4.8 cycles per retired instruction (`make stretch`), which delays hang detection |
 | Testbench shortcuts | the core model finds its snippet by reading header word 0, and the job-loss test writes into the dispatcher model to replay one trace |
-| Subsystem closure not done | the logic BIST subsystem is feature complete, but its line and branch coverage, formal proofs, layout, equivalence and gate-level runs have not been done. `make coverage`, `make formal` and `make pnr` cover the manager only |
-| Subsystem port checker in compression | the port checker takes the train length from CAPTURE, so in compression mode, where each header sets it, it only checks that a train has at most four pulses. The stream tests compare every capture with the model instead |
 | Subsystem X cells in Verilator | Verilator has no unknown value, so an unmasked X cell is a random bit there and the check that it corrupts the signature or the output beat only has force in the simulator |
-| Subsystem tests at the smallest size | `t_lbist_registers`, `t_lbist_resets` and `t_lbist_snapshots` assume the default size (a second chain mask word, a chain length of 20, a pop rate that a one-entry snapshot FIFO outruns) and fail at 16 chains, one channel and one domain. The smallest size runs `t_lbist_signature`, `t_cmp_stalls` and `t_byp_stuck` |
-| Subsystem grant after the last shift pulse | the specification states that a grant falling after the last shift pulse of a compression or bypass run is no revoke and the outstanding output beats are delivered. No test drives that case |
-| Subsystem mutants waived | m39 and m62 survive and are waived with their reasons in the table. Both change a reset value that is overwritten in the first cycle after reset before anything reads it, but no proof of that was run |
+| Subsystem tests at the smallest size | `t_lbist_signature`, `t_lbist_registers`, `t_lbist_resets`, `t_lbist_snapshots`, `t_cmp_stalls` and `t_byp_stuck` also run at 16 chains, four channels and one domain. The other top-level tests, among them the abort, pop and late-grant tests, run at the default size only |
+| Subsystem equivalence with x as any value | the routed netlist is proved equal with each x of the RTL taken as any value. The x that the job reports in the RTL lie at the defaults of complete case statements and where the snapshot and output FIFOs index past their last slot, which the FIFO proofs show their pointers never reach, but the job itself does not show them unreachable. With x kept as a value of its own the equivalence job gave no answer in 900 s |
+| Subsystem proofs' environment | the ownership proof takes a pulse of a partition clock as its gate's enable in the cycle before, so the glitch-free behaviour of the gate cell is not proved, and it assumes the register file's rule that a START comes only while the partition is free. The stream proof replaces the response path by one register stage, which the simulation checker compares with the real one on four tests, and shows only the port's share of the rule that no beat is taken outside a run |
 | Full-size top-level suite | `make test-full` covers the tests of `dv/tb/tb.mk` only, takes about an hour with the checkers on and is not in CI. The other top-level tests run at one cluster, and `t_rotation` also at two |
