@@ -133,38 +133,26 @@ module cist_lbist_regfile_miter
   // APB4 requester rules
   // ==========================================================================
 
-  // An access phase follows a setup phase, and a setup phase or a waiting
-  // access phase holds the transfer into the next cycle.
-  logic                  started_q;
-  logic                  hold_q;
-  logic                  write_q;
-  logic [APB_ADDR_W-1:0] addr_q;
-  logic [          31:0] wdata_q;
-  logic [           3:0] strb_q;
+  logic started;
 
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-    hold_q    <= psel && (!penable || !apb_gold.pready);
-    write_q   <= pwrite;
-    addr_q    <= paddr;
-    wdata_q   <= pwdata;
-    strb_q    <= pstrb;
-  end
+  cist_apb_requester_fv #(
+      .ADDR_W(APB_ADDR_W)
+  ) u_requester (
+      .clk_i    (clk_i),
+      .psel     (psel),
+      .penable  (penable),
+      .pwrite   (pwrite),
+      .paddr    (paddr),
+      .pwdata   (pwdata),
+      .pstrb    (pstrb),
+      .pready   (apb_gold.pready),
+      .started_o(started)
+  );
 
+  // The reset is low in the first cycle.
   always_comb begin
-    if (!started_q) begin
+    if (!started) begin
       assume (!rst_ni);
-      assume (!psel);
-    end
-    if (penable) begin
-      assume (psel);
-    end
-    if (started_q && !hold_q) begin
-      assume (!penable);
-    end
-    if (started_q && hold_q) begin
-      assume (psel && penable && pwrite == write_q && paddr == addr_q);
-      assume (pwdata == wdata_q && pstrb == strb_q);
     end
   end
 
@@ -173,7 +161,7 @@ module cist_lbist_regfile_miter
   // ==========================================================================
 
   always_comb begin
-    if (started_q) begin
+    if (started) begin
       assert (apb_gold.pready == apb_mutant.pready);
       assert (apb_gold.prdata == apb_mutant.prdata);
       assert (apb_gold.pslverr == apb_mutant.pslverr);

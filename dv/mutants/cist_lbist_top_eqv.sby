@@ -24,8 +24,8 @@ prove: abc scorr -F 3; pdr
 bmc: smtbmc yices
 
 [script]
-full: read_slang cist_pkg.sv cist_apb_if.sv cist_lbist_pkg.sv cist_lbist_taps_pkg.sv cist_lbist_cfg_if.sv cist_lbist_stat_if.sv cist_lbist_own_if.sv cist_lbist_clk_if.sv cist_lbist_beat_if.sv cist_lbist_resp_if.sv cist_fifo.sv cist_clock_gate_eqv.sv cist_lbist_regfile.sv cist_lbist_ctrl.sv cist_lbist_occ.sv cist_lbist_boundary.sv cist_lbist_decomp.sv cist_lbist_resp.sv cist_lbist_stream.sv cist_lbist_top.sv cist_lbist_unit_mutant.sv cist_lbist_top_mutant.sv cist_lbist_top_miter.sv --top cist_lbist_top_miter -G NUM_CHAINS=128 -G NUM_CHANNELS=8 -G NUM_DOMAINS=2 -G CHAIN_LEN_W=12 -G SNAP_DEPTH=8
-small: read_slang cist_pkg.sv cist_apb_if.sv cist_lbist_pkg.sv cist_lbist_taps_pkg.sv cist_lbist_cfg_if.sv cist_lbist_stat_if.sv cist_lbist_own_if.sv cist_lbist_clk_if.sv cist_lbist_beat_if.sv cist_lbist_resp_if.sv cist_fifo.sv cist_clock_gate_eqv.sv cist_lbist_regfile.sv cist_lbist_ctrl.sv cist_lbist_occ.sv cist_lbist_boundary.sv cist_lbist_decomp.sv cist_lbist_resp.sv cist_lbist_stream.sv cist_lbist_top.sv cist_lbist_unit_mutant.sv cist_lbist_top_mutant.sv cist_lbist_top_miter.sv --top cist_lbist_top_miter
+full: read_slang cist_pkg.sv cist_apb_if.sv cist_lbist_pkg.sv cist_lbist_taps_pkg.sv cist_lbist_cfg_if.sv cist_lbist_stat_if.sv cist_lbist_own_if.sv cist_lbist_clk_if.sv cist_lbist_beat_if.sv cist_lbist_resp_if.sv cist_fifo.sv cist_clock_gate_eqv.sv cist_lbist_regfile.sv cist_lbist_ctrl.sv cist_lbist_occ.sv cist_lbist_boundary.sv cist_lbist_decomp.sv cist_lbist_resp.sv cist_lbist_stream.sv cist_lbist_top.sv cist_lbist_unit_mutant.sv cist_lbist_top_mutant.sv cist_apb_requester_fv.sv cist_lbist_top_miter.sv --top cist_lbist_top_miter -G NUM_CHAINS=128 -G NUM_CHANNELS=8 -G NUM_DOMAINS=2 -G CHAIN_LEN_W=12 -G SNAP_DEPTH=8
+small: read_slang cist_pkg.sv cist_apb_if.sv cist_lbist_pkg.sv cist_lbist_taps_pkg.sv cist_lbist_cfg_if.sv cist_lbist_stat_if.sv cist_lbist_own_if.sv cist_lbist_clk_if.sv cist_lbist_beat_if.sv cist_lbist_resp_if.sv cist_fifo.sv cist_clock_gate_eqv.sv cist_lbist_regfile.sv cist_lbist_ctrl.sv cist_lbist_occ.sv cist_lbist_boundary.sv cist_lbist_decomp.sv cist_lbist_resp.sv cist_lbist_stream.sv cist_lbist_top.sv cist_lbist_unit_mutant.sv cist_lbist_top_mutant.sv cist_apb_requester_fv.sv cist_lbist_top_miter.sv --top cist_lbist_top_miter
 prep -top cist_lbist_top_miter
 memory_map
 flatten
@@ -55,6 +55,7 @@ rtl/lbist/cist_lbist_decomp.sv
 rtl/lbist/cist_lbist_resp.sv
 rtl/lbist/cist_lbist_stream.sv
 rtl/lbist/cist_lbist_top.sv
+dv/mutants/cist_apb_requester_fv.sv
 dv/mutants/cist_lbist_top_miter.sv
 ${EQV_MUTANT}/cist_lbist_unit_mutant.sv
 ${EQV_MUTANT}/cist_lbist_top_mutant.sv
