@@ -474,7 +474,7 @@ fixed seeds with the bound checkers on.
 | Logic BIST top-level tests: signatures, faults, X cells, snapshots, pops meeting a push, registers, abort (also after the last shift pulse), resets, release | 9 of 9 pass in both simulators, and signature, registers, resets and snapshots also at the smallest size | `make lbist-tests` |
 | Compression and bypass top-level tests: stalls, cubes, X behind the mask, capture control, abort with a full FIFO, abort in every phase, grant after the last shift pulse, subsystem reset mid-stream, mode changes, no flow control, throughput, stuck cell in bypass, longest bypass | 14 of 14 pass in both simulators, two also at the smallest size | `make lbist-stream-tests` |
 | Line and branch coverage of `rtl/lbist/` and the clock gate wrapper in Verilator, unit and top-level tests | 100.0% of lines (702 of 702), 100.0% of branches (307 of 307), 32 of 32 cover points, with two default arms of complete state decodes excluded | `make coverage` |
-| Formal proofs at 16 chains: exclusive ownership, handshake and release within 48 cycles at every settle time and reset width (one and four channels, one and two domains), stream beat order, reservation, flush and quiet ports | 9 proofs and 2 cover checks pass, all unbounded (k-induction) | `make formal` |
+| Formal proofs at small sizes: exclusive ownership, handshake and release within 48 cycles at every settle time and reset width (16 chains, one and four channels, one and two domains), and the stream port's beat order, reservation, flush and quiet ports (two channels, the output FIFO at its depth of six) | 7 proofs and 2 cover checks pass, every proof unbounded (k-induction) | `make formal` |
 | The same properties as concurrent assertions in the simulator | pass on `t_lbist_abort`, `t_lbist_release`, `t_lbist_resets`, `t_cmp_abort` and `t_cmp_reset` (ownership, two also in Verilator) and on `t_cmp_stalls`, `t_cmp_abort`, `t_cmp_reset` and `t_cmp_throughput` (stream) | `make formal` |
 | Murphi model of the handshake and release | pass, and each of three switched-off rules gives its counterexample | `make model` |
 | Mutants of the subsystem (30 deliberate test bugs, m37 to m50, m52, m54 to m57, m59, m60 and m62 to m70) | 27 killed, m39, m45 and m62 proved equivalent, none waived | `make mutants`, `make mutant-eqv-m39`, `-m45`, `-m62` |
