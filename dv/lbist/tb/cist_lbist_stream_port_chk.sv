@@ -96,10 +96,6 @@ module cist_lbist_stream_port_chk #(
   // ==========================================================================
   // Pulses
   // ==========================================================================
-  // Each gated clock edge bumps a counter, and the falling edge of clk_i turns
-  // the change into 'pulsed', which then names the pulses of the last edge.
-  int unsigned                   pulse_count   [NUM_DOMAINS];
-  int unsigned                   pulse_seen    [NUM_DOMAINS];
   logic        [NUM_DOMAINS-1:0] pulsed;
   logic                          req_q;
   logic                          iso_q;
@@ -109,24 +105,13 @@ module cist_lbist_stream_port_chk #(
   logic                          shift_pulse;
   logic                          capture_pulse;
 
-  initial begin
-    foreach (pulse_count[d]) begin
-      pulse_count[d] = 0;
-      pulse_seen[d]  = 0;
-    end
-    pulsed = '0;
-  end
-
-  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain
-    always @(posedge part_clk_o[d]) pulse_count[d] = pulse_count[d] + 1;
-  end
-
-  always @(negedge clk_i) begin
-    for (int d = 0; d < NUM_DOMAINS; d++) begin
-      pulsed[d]     = pulse_count[d] != pulse_seen[d];
-      pulse_seen[d] = pulse_count[d];
-    end
-  end
+  cist_lbist_tb_pulses #(
+      .NUM_DOMAINS(NUM_DOMAINS)
+  ) u_pulses (
+      .clk_i     (clk_i),
+      .part_clk_o(part_clk_o),
+      .pulsed_o  (pulsed)
+  );
 
   // Port values sampled at the last edge, the one that 'pulsed' describes
   always @(posedge clk_i) begin

@@ -41,31 +41,15 @@ module cist_lbist_top_chk #(
   // ==========================================================================
   // Pulses
   // ==========================================================================
-  // Each gated clock edge bumps a counter, and the falling edge of clk_i turns
-  // the change into 'pulsed', which then names the pulses of the last edge.
-  // Both are stable at the next rising edge, where the properties sample.
-  int unsigned                   pulse_count[NUM_DOMAINS];
-  int unsigned                   pulse_seen [NUM_DOMAINS];
-  logic        [NUM_DOMAINS-1:0] pulsed;
+  logic [NUM_DOMAINS-1:0] pulsed;
 
-  initial begin
-    foreach (pulse_count[d]) begin
-      pulse_count[d] = 0;
-      pulse_seen[d]  = 0;
-    end
-    pulsed = '0;
-  end
-
-  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain
-    always @(posedge part_clk_o[d]) pulse_count[d] = pulse_count[d] + 1;
-  end
-
-  always @(negedge clk_i) begin
-    for (int d = 0; d < NUM_DOMAINS; d++) begin
-      pulsed[d]     = pulse_count[d] != pulse_seen[d];
-      pulse_seen[d] = pulse_count[d];
-    end
-  end
+  cist_lbist_tb_pulses #(
+      .NUM_DOMAINS(NUM_DOMAINS)
+  ) u_pulses (
+      .clk_i     (clk_i),
+      .part_clk_o(part_clk_o),
+      .pulsed_o  (pulsed)
+  );
 
   // ==========================================================================
   // Settings snooped from APB
