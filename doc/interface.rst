@@ -133,11 +133,11 @@ are listed below.
 
 * APB holds ``apb_pready_o`` low while the manager is in reset. A transfer
   that was in its access phase completes after the reset with the reset
-  values.
+  values. A write is then performed on the reset values.
 * Every claimed core is aborted exactly as by a job request (section 6.4),
-  with the reset value of ``RST_PULSE`` (16 cycles). Its claim request falls
-  within 48 cycles of the first reset cycle. No new
-  claim request is raised until the manager reset has ended.
+  with the ``RST_PULSE`` value held before the reset. Its claim request falls
+  within 48 cycles of the first reset cycle. No new claim request is raised
+  until the manager reset has ended.
 * Quarantine and suspect state survive. ``disp_eligible_o`` does not change.
 * Cores in pass-through are not affected. Their traffic continues.
 * The library fetch completes an AR that was presented before the reset and
@@ -167,7 +167,7 @@ pass bitmap and the command registers insert wait states, as listed.
 * a value outside the legal range of its field, where the table gives one.
 
 Reads of an unmapped address return zero with ``pslverr``. Reserved bits read
-as zero.
+as zero. Bits outside a register's fields are ignored on write.
 
 4.2 Map
 -------
@@ -186,7 +186,8 @@ The register map is listed below. Access types are RW (read and write), RO
                                                            [16] WRAPPER_EN
    0x0008      CTRL                  RW      0             [0] TEST_EN, [1] EPOCH_AUTO, [2] EPOCH_OPEN (W1P),
                                                            [3] EPOCH_CLOSE (W1P), [4] IMG_SRC (images from
-                                                           the wrapper, reads 0 without it)
+                                                           the wrapper, read when a fetch starts, reads 0
+                                                           without it)
    0x000C      STATUS                RO      0             [0] epoch open, [1] sequencer busy, [7:4] epoch tag,
                                                            [15:8] snippet of the active window, [16] window valid
    0x0010      WINDOW_LEN            RW      8000          [31:0] window length in cycles, at least 1
@@ -223,7 +224,8 @@ The register map is listed below. Access types are RW (read and write), RO
    ==========  ====================  ======  ============  ==========================================================
 
 The LOG registers show the head of the syndrome log and read as zero when it
-is empty.
+is empty. QUAR_SET, QUAR_CLR and SUSPECT_CLR act on the core's cluster after
+the write completes (section 6.5).
 
 VERSION holds the release of the block. Its fields are listed below.
 
@@ -238,7 +240,8 @@ VERSION holds the release of the block. Its fields are listed below.
 
 The interrupt bits are listed below. ``irq_o`` is the OR of
 ``IRQ_STATUS & IRQ_ENABLE``. A cause sets its bit when the event happens,
-whatever the enable.
+whatever the enable. A write of one to a bit at the edge at which its cause
+sets it leaves the bit set.
 
 .. table:: Interrupt causes
 
@@ -352,7 +355,8 @@ blamed on a core, and ``IRQ_STATUS.IMAGE_BAD`` is set.
 The tester owns core ``c`` exactly while ``disp_claim_gnt_i[c]`` is high. The
 handshake is four-phase. Request rises, grant rises, request falls, grant
 falls. The dispatcher raises grant only while request is high and the core is
-idle with no job queued for it, and never dispatches to a granted core. The
+idle with no job queued for it, and never dispatches to a granted core. Grant
+rises at the earliest in the cycle after request was sampled high. The
 block raises request only when it has a snippet for the core or must fence it,
 lowers it only after grant, and does not raise it again until grant has been
 sampled low.
@@ -397,14 +401,16 @@ AW or W handshakes to its B. When the counters are zero and no drain traffic
 is left, the core reset is asserted and INIT starts. A drain that has not
 finished after ``DRAIN_LIMIT`` cycles ends as an abort in DRAIN does (section
 6.4), without a run. Request then falls ``DRAIN_LIMIT + 1`` cycles after the
-grant cycle.
+grant cycle. A drain in progress is judged in each cycle against the
+DRAIN_LIMIT value then in force, so a drain that has already run as long as a
+newly written value ends in the first cycle after that write completes.
 
 In INIT the scratch RAM is filled, the template first and zeros after it, and
 the compactor is cleared. INIT lasts at least 130 cycles. In RUN the core
 executes the snippet from ``TEST_BASE + entry offset``. ``core_test_boot_o``
-is high and ``core_boot_addr_o`` holds that address from INIT until the claim
-leaves RELEASE or ABORT (it falls when the core reset is released, or on entry
-to FENCE).
+is high and ``core_boot_addr_o`` holds that address from the second cycle of
+INIT until the claim leaves RELEASE or ABORT (it falls when the core reset is
+released, or on entry to FENCE).
 
 RUN ends with a verdict as listed in section 8.4. In END the core reset is
 asserted, local read responses still owed are dropped and the verdict is
@@ -472,6 +478,10 @@ finishes or aborts its run as usual and is fenced at its release.
 in pass-through, once its grant is low, and ``disp_eligible_o[c]`` rises.
 Quarantine survives a manager reset.
 
+QUAR_SET, QUAR_CLR and SUSPECT_CLR act when their ring command reaches the
+core's cluster, at most ``NUM_CLUSTERS + 8`` cycles after the write completes.
+QUAR_LO, QUAR_HI and ``disp_eligible_o`` change then.
+
 7 Core ports under test
 =======================
 
@@ -494,7 +504,10 @@ bound buffer.
 
 Reads and writes that are served answer OKAY. A blocked write is answered
 DECERR and its W beats are taken. An errant access ends the run at once with
-cause ERRANT. A burst is judged by the address of each beat.
+cause ERRANT. A burst is judged by the address of each beat. A write is
+judged as each W beat is accepted, and the first errant beat decides the run
+in that cycle. Where the test and scratch windows overlap, the scratch serves
+the address.
 
 Both ports accept FIXED, INCR and WRAP bursts of up to 256 beats (WRAP of 2,
 4, 8 or 16) with ``size`` up to 8 bytes. Responses are returned in order with
@@ -566,9 +579,9 @@ count is reached are folded.
 
 The cycle count is 1 in the first cycle of RUN and counts every cycle after
 it. The outcome is decided in the first of the cycles below. The compactor
-registers the retire lanes, so the claim leaves RUN for END two cycles after
-that cycle, and a job request until then is an abort in RUN without a
-verdict.
+registers the retire lanes and then its outcome, so the claim leaves RUN for
+END three cycles after that cycle, and a job request until then is an abort in
+RUN without a verdict.
 
 .. table:: Run outcomes
 
@@ -686,14 +699,15 @@ A bit is set only if it is clear, so each core, snippet and epoch verdict is
 recorded exactly once.
 
 The retry queue holds 16 snippets and hands them to the sequencer oldest
-first. A first failure is not queued when its snippet is already queued or
-the queue already holds 16 snippets. It is otherwise handled like any other
-FIRST verdict. Its log entry is written with class FIRST, the core becomes
-suspect of the snippet (section 8.5) and its bit stays clear. It does not set
-RETRY_DROP, which reports only retries that were queued, and the snippet is
-not queued later when an entry frees. The snippet stays in the core's need
-mask and runs on that core again when the rotation table next selects it, in
-this epoch or a later one. That run is a pass classified TRANSIENT or a
+first. Retries still queued at a close stay queued and are picked first in
+the next epoch. A first failure is not queued when its snippet is already
+queued or the queue already holds 16 snippets. It is otherwise handled like
+any other FIRST verdict. Its log entry is written with class FIRST, the core
+becomes suspect of the snippet (section 8.5) and its bit stays clear. It does
+not set RETRY_DROP, which reports only retries that were queued, and the
+snippet is not queued later when an entry frees. The snippet stays in the
+core's need mask and runs on that core again when the rotation table next
+selects it, in this epoch or a later one. That run is a pass classified TRANSIENT or a
 failure classified PERMANENT. A dropped retry sets RETRY_DROP and writes no
 log entry.
 
@@ -753,6 +767,7 @@ The outcome of requests that meet on one resource is listed below.
    APB write to a descriptor during its fetch      fetch uses the old value, last status write wins
    software and verdict quarantine of one core     both set the bit, one QUARANTINE interrupt
    QUAR_CLR while the core is claimed              takes effect at its release
+   SUSPECT_CLR while the core is claimed           takes effect at once, and the run is classified as not suspect
    verdict and APB read of one pass bitmap row     order free, the read returns either value
    two verdicts for one bitmap row                 applied in arrival order, both recorded
    first failure in the cycle of a retry pop       order free, queue judged before or after the pop
@@ -908,6 +923,15 @@ takes these rules as its own:
   every ``cut`` until a ``sof``,
 * after the ``sof`` it takes exactly the descriptor's length in words,
 * a ``cut`` before the last word ends the image bad.
+
+The library fetch awaits one wrapper image for every pick of section 9.2, in
+the order of the picks: retries first and then the rotation table in order,
+including a snippet picked again while its passes are still on their way. No
+port or register names the descriptor awaited, and an image pushed for
+another descriptor fails the CRC check and marks the awaited descriptor
+CRC_ERR. A tester that cannot predict the picks uses a one-entry rotation
+table and pushes its image again after each one taken, until the epoch
+closes.
 
 12.6 Resets and the crossing
 ----------------------------

@@ -173,7 +173,8 @@ only in a new run.
 The partition belongs to the system until the subsystem is granted it. The
 handshake is four-phase: ``part_req_o`` rises, ``part_gnt_i`` rises,
 ``part_req_o`` falls, ``part_gnt_i`` falls. The system raises grant only while
-request is high and the partition is idle and drained. A fall of grant while
+request is high and the partition is idle and drained. Grant rises at the
+earliest in the cycle after request was sampled high. A fall of grant while
 request is still high and the partition is owned revokes the partition.
 
 Request may also fall before grant, when a run is aborted or ``rst_ni`` is
@@ -581,7 +582,7 @@ these modes.
 
 An abort or a revoked grant during a compression or bypass run flushes every
 beat in the pipeline and the output FIFO. From ``t0`` of section 4.4
-(``w + 1`` for an abort) ``sin_ready_o`` and ``sout_valid_o`` are low until
+(edge ``w`` for an abort) ``sin_ready_o`` and ``sout_valid_o`` are low until
 the flush is done, at most 4 cycles later, and STATUS.FLUSHING is high
 meanwhile, so the tester's next pattern set starts aligned. A beat that moves
 at edge ``t0`` itself is the last one of the old run. A START is refused
@@ -676,7 +677,8 @@ DONE, PASS, FAIL, ABORTED, REVOKED and SNAP_OVF are cleared by START. PHASE
 shows the controller, which returns to idle when the run ends while BUSY
 stays high until the partition is free. ``irq_o`` is IRQ_STATUS AND
 IRQ_ENABLE and rises at the edge at which RUN_END is set. RUN_END is set when
-DONE, ABORTED or REVOKED rises.
+DONE, ABORTED or REVOKED rises. A write of one to RUN_END at the edge at which
+it is set leaves it set.
 
 10.3 Commands
 -------------
@@ -725,9 +727,12 @@ below.
    START write while a release runs                  refused, BUSY is high until the partition is free
    Revoke during a capture train                     no pulse after ``t0``, the train is cut short, release with reset
    Abort during a capture train                      as revoke, with ``t0`` one edge after the write
+   Abort with ``t0`` at the last shift pulse, LBIST  either DONE (with PASS or FAIL) or ABORTED, RUN_END set
    Abort after the last shift pulse, LBIST           ignored, the compare completes
    Abort after the last shift pulse, compression     the release continues unchanged, the stream is flushed and the run
    or bypass (output beats still outstanding)        ends with ABORTED and RUN_END instead of DONE
+   Abort write completing at the edge that takes     either DONE or ABORTED, RUN_END set
+   the last output beat
    Grant falls after the last shift pulse,           no revoke, the release continues and the outstanding output beats
    compression or bypass                             are delivered, the run ends with DONE
    ``rst_ni`` during a release                       the release continues unchanged
