@@ -7,7 +7,7 @@ set report_file $::env(REPORTS_DIR)/6_signoff.rpt
 set out [open $report_file w]
 
 proc put_figure {channel name value} {
-  puts $channel [format "%-20s %s" $name $value]
+  puts $channel [format "%-24s %s" $name $value]
 }
 
 set block [ord::get_db_block]
@@ -57,6 +57,89 @@ foreach scene [get_scenes *] {
     put_figure $out "${check}_worst_$corner" [format "%.1f" $worst]
     put_figure $out "${check}_total_$corner" [format "%.1f" $total]
   }
+}
+
+# ----------------------------------------------------------------------------
+# Clock crossing
+# ----------------------------------------------------------------------------
+
+# Only a unit with the wrapper clock has a crossing. Every path between the
+# domains must end in a bound, never in a check of one clock against the
+# other. A Gray pointer's spread is the latest arrival of any of its bits at
+# the first synchronizer stage less the earliest, over rising and falling
+# edges, counted from the launching clock pin like the bound. Its limit is a
+# clk period, the shortest time between two steps of a pointer.
+proc crossing_ends {from to scene min_max} {
+  find_timing_paths -from $from -to $to -path_delay $min_max -scenes $scene \
+    -group_path_count 100000 -endpoint_path_count 1 -unique_paths_to_endpoint
+}
+
+if {[llength [get_clocks -quiet wrck]] > 0} {
+  set clk_domain  [get_clocks {clk clk_ports}]
+  set wrck_domain [get_clocks {wrck wrck_ports}]
+  set directions  [list $clk_domain $wrck_domain $wrck_domain $clk_domain]
+
+  # Pointer synchronizers by their first stage
+  set pointers [dict create]
+  foreach cell [get_cells *_ptr_sync*meta_q*] {
+    set name [get_full_name $cell]
+    if {[regexp {^(.*_ptr_sync)\W} $name -> pointer]} {
+      dict lappend pointers $pointer $cell
+    }
+  }
+
+  foreach scene [get_scenes *] {
+    set corner [get_name $scene]
+    set ends 0
+    set unbounded 0
+    set worst ""
+
+    foreach {from to} $directions {
+      foreach end [crossing_ends $from $to $scene max] {
+        incr ends
+        if {![$end is_path_delay]} {
+          incr unbounded
+        }
+        set slack [expr {1e12 * [$end slack]}]
+        if {$worst eq "" || $slack < $worst} {
+          set worst $slack
+        }
+      }
+    }
+
+    set timed 0
+    set widest 0.0
+    dict for {pointer cells} $pointers {
+      set arrivals {}
+      foreach {from to} $directions {
+        foreach edge {max_rise max_fall} {
+          foreach end [crossing_ends $from $cells $scene $edge] {
+            if {[$end is_path_delay]} {
+              lappend arrivals [expr {1e12 * [$end data_arrival_time]}]
+            }
+          }
+        }
+      }
+
+      # A pointer counts as timed once every bit has both arrivals
+      if {[llength $cells] >= 2 && [llength $arrivals] == 2 * [llength $cells]} {
+        incr timed
+        set spread [expr {[tcl::mathfunc::max {*}$arrivals] - [tcl::mathfunc::min {*}$arrivals]}]
+        set widest [expr {max($widest, $spread)}]
+      }
+    }
+
+    put_figure $out "crossing_ends_$corner"      $ends
+    put_figure $out "crossing_unbounded_$corner" $unbounded
+    if {$worst ne ""} {
+      put_figure $out "crossing_worst_$corner"   [format "%.1f" $worst]
+    }
+    put_figure $out "pointers_$corner"           [dict size $pointers]
+    put_figure $out "pointers_timed_$corner"     $timed
+    put_figure $out "pointer_skew_$corner"       [format "%.1f" $widest]
+  }
+
+  put_figure $out pointer_skew_limit [format "%.1f" [get_property [get_clocks clk] period]]
 }
 
 # ----------------------------------------------------------------------------

@@ -22,6 +22,13 @@ for corner in CORNERS:
     for check in ("setup", "hold"):
         SIGNOFF_KEYS += [f"{check}_worst_{corner}", f"{check}_total_{corner}"]
 
+# Units with the wrapper clock also report their clock crossing
+CROSSING_KEYS = ["pointer_skew_limit"]
+for corner in CORNERS:
+    CROSSING_KEYS += [f"crossing_ends_{corner}", f"crossing_unbounded_{corner}",
+                      f"pointers_{corner}", f"pointers_timed_{corner}",
+                      f"pointer_skew_{corner}"]
+
 RUN_TIME_KEYS = ["synthesis", "layout"]
 
 
@@ -134,16 +141,45 @@ def ports_without_delays(netlist, constraints):
     return sorted(port for port in ports - clocks if delays.get(port) != {"min", "max"})
 
 
+def constraint_clocks(path):
+    clocks = set()
+    for number, line in enumerate(read_lines(path), 1):
+        if line.startswith("create_clock"):
+            match = re.search(r" -name (\S+)", line)
+            if not match:
+                raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+            clocks.add(match.group(1))
+    return clocks
+
+
+# Every path between the domains ends in a bound that is met, and every Gray
+# pointer has all its bits timed, with a spread under the limit.
+def crossing_met(row):
+    for corner in CORNERS:
+        worst = row.get(f"crossing_worst_{corner}")
+        if (row[f"crossing_ends_{corner}"] == 0 or worst is None or worst < 0
+                or row[f"crossing_unbounded_{corner}"] != 0
+                or row[f"pointers_{corner}"] == 0
+                or row[f"pointers_timed_{corner}"] != row[f"pointers_{corner}"]
+                or row[f"pointer_skew_{corner}"] >= row["pointer_skew_limit"]):
+            return False
+    return True
+
+
 def unit_row(build, unit):
     work = os.path.join(build, unit)
     reports = os.path.join(work, "reports", PLATFORM, unit, VARIANT)
     results = os.path.join(work, "results", PLATFORM, unit, VARIANT)
     logs = os.path.join(work, "logs", PLATFORM, unit, VARIANT)
 
+    constraints = os.path.join(results, "6_1_fill.sdc")
+    crossing = "wrck" in constraint_clocks(constraints)
+    keys = SIGNOFF_KEYS + (CROSSING_KEYS if crossing else [])
+
     # Extraction faults stop the final report before the sign-off figures.
     faults = extraction_faults(os.path.join(logs, "6_report.log"))
     try:
-        row = read_figures(os.path.join(reports, "6_signoff.rpt"), SIGNOFF_KEYS)
+        row = read_figures(os.path.join(reports, "6_signoff.rpt"), keys)
     except ReportError as error:
         if faults:
             raise ReportError(f"{faults} extraction faults in 6_report.log, {error}")
@@ -152,14 +188,16 @@ def unit_row(build, unit):
     row["drc"] = count_violations(os.path.join(reports, "5_route_drc.rpt"))
     row["no_via"] = missing_vias(os.path.join(logs, "2_4_floorplan_pdn.log"))
     row["undelayed"] = len(ports_without_delays(os.path.join(results, "6_final.v"),
-                                                os.path.join(results, "6_1_fill.sdc")))
+                                                constraints))
+    row["crossing"] = crossing
     row.update(read_figures(os.path.join(work, "run_time.txt"), RUN_TIME_KEYS))
 
     slacks = [row[f"{check}_{kind}_{corner}"] for corner in CORNERS
               for check in ("setup", "hold") for kind in ("worst", "total")]
     row["pass"] = (min(slacks) >= 0 and row["drc"] == 0 and row["unrouted"] == 0
                    and row["undelayed"] == 0 and row["no_via"] == 0
-                   and row["extraction"] == 0)
+                   and row["extraction"] == 0
+                   and (crossing_met(row) if crossing else True))
     return row
 
 
@@ -171,7 +209,8 @@ COLUMNS = [("unit", 20, "{}"), ("cells", 7, "{:.0f}"), ("area um2", 9, "{:.0f}")
            ("util %", 6, "{:.1f}")]
 for corner in CORNERS:
     COLUMNS += [(f"setup {corner}", 15, None), (f"hold {corner}", 13, None)]
-COLUMNS += [("drc", 4, "{:.0f}"), ("unrouted", 8, "{:.0f}"), ("no delay", 8, "{:.0f}"),
+COLUMNS += [("crossing", 12, None), ("ptr skew", 8, None),
+            ("drc", 4, "{:.0f}"), ("unrouted", 8, "{:.0f}"), ("no delay", 8, "{:.0f}"),
             ("no via", 6, "{:.0f}"), ("rcx", 3, "{:.0f}"), ("time s", 9, None),
             ("result", 6, "{}")]
 
@@ -180,12 +219,34 @@ def slack_cell(row, check, corner):
     return f"{row[f'{check}_worst_{corner}']:.1f}/{row[f'{check}_total_{corner}']:.1f}"
 
 
+# Worst slack of the crossing bounds over both corners, or what keeps the
+# crossing from being bounded
+def crossing_cell(row):
+    if not row["crossing"]:
+        return "-"
+    if min(row[f"crossing_ends_{corner}"] for corner in CORNERS) == 0:
+        return "none"
+    unbounded = max(row[f"crossing_unbounded_{corner}"] for corner in CORNERS)
+    if unbounded:
+        return f"{unbounded:.0f} unbounded"
+    return f"{min(row[f'crossing_worst_{corner}'] for corner in CORNERS):.1f}"
+
+
+def skew_cell(row):
+    if not row["crossing"]:
+        return "-"
+    if any(row[f"pointers_timed_{corner}"] != row[f"pointers_{corner}"]
+           or row[f"pointers_{corner}"] == 0 for corner in CORNERS):
+        return "untimed"
+    return f"{max(row[f'pointer_skew_{corner}'] for corner in CORNERS):.1f}"
+
+
 def format_row(unit, row):
     values = [unit, row["cells"], row["area_um2"], row["utilisation"]]
     for corner in CORNERS:
         values += [slack_cell(row, "setup", corner), slack_cell(row, "hold", corner)]
-    values += [row["drc"], row["unrouted"], row["undelayed"], row["no_via"],
-               row["extraction"], f"{row['synthesis']:.0f}+{row['layout']:.0f}",
+    values += [crossing_cell(row), skew_cell(row), row["drc"], row["unrouted"],
+               row["undelayed"], row["no_via"], row["extraction"], f"{row['synthesis']:.0f}+{row['layout']:.0f}",
                "pass" if row["pass"] else "MISS"]
     cells = []
     for (name, width, form), value in zip(COLUMNS, values):
@@ -205,6 +266,9 @@ def main():
     print("Slack is worst/total in ps. \"no delay\" counts data ports without both a minimum")
     print("and a maximum delay. \"no via\" counts power grid vias that were not placed.")
     print("\"rcx\" counts nets that extraction found touching another net.")
+    print("\"crossing\" is the worst slack of the bounds on paths between clk and wrck,")
+    print("and \"ptr skew\" the widest spread of arrival over the bits of a Gray pointer")
+    print("in ps, both over the two corners. The spread must stay under a clk period.")
     print("Time is synthesis+layout.")
     print(header)
     print("-" * len(header))
