@@ -20,19 +20,40 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 # with this unit's tree, because the neighbours sit on the same balanced tree.
 create_clock -name clk_ports -period $clk_period
 
-# Only the test-access wrapper has the wrapper clock. It is unrelated to clk
-# and every crossing goes through the two-flop synchronizers or the
-# asynchronous FIFO, so the groups are exclusive.
+# Only the test-access wrapper has the wrapper clock
 set wrck_inputs  {}
 set wrck_outputs {}
 
 if {$unit eq "cist_wrapper"} {
   create_clock -name wrck -period $wrck_period [get_ports wrck_i]
   create_clock -name wrck_ports -period $wrck_period
-  set_clock_groups -asynchronous -group {clk clk_ports} -group {wrck wrck_ports}
 
   set wrck_inputs  [get_ports {wrst_ni wsi_i select_wir_i capture_wr_i shift_wr_i update_wr_i}]
   set wrck_outputs [get_ports wso_o]
+}
+
+# ----------------------------------------------------------------------------
+# Clock crossing
+# ----------------------------------------------------------------------------
+
+# The wrapper clock is unrelated to clk, but some crossing paths must still be
+# short. The clk side reads the FIFO slots with no flop between, a Gray
+# pointer steps one bit at a time only while its bits arrive close together,
+# and the held request fields and the access result are sampled a set number
+# of edges after the handshake. Every path between the domains, ports
+# included, is bounded to one clk period, clock latency left out, and has no
+# hold check, because the synchronizers and the handshake allow for a sample
+# taken during a change. The spread over the bits of each pointer is checked
+# at sign-off.
+if {$unit eq "cist_wrapper"} {
+  set crossing_max $clk_period
+  set clk_domain   [get_clocks {clk clk_ports}]
+  set wrck_domain  [get_clocks {wrck wrck_ports}]
+
+  foreach {from to} [list $clk_domain $wrck_domain $wrck_domain $clk_domain] {
+    set_max_delay -ignore_clock_latency -from $from -to $to $crossing_max
+    set_false_path -hold -from $from -to $to
+  }
 }
 
 # ----------------------------------------------------------------------------

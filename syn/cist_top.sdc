@@ -14,9 +14,23 @@ set wrck_period  10000
 create_clock -name clk  -period $clk_period  [get_ports clk_i]
 create_clock -name wrck -period $wrck_period [get_ports wrck_i]
 
-# The wrapper clock is unrelated to clk. Every crossing goes through the
-# two-flop synchronizers or the asynchronous FIFO, so the groups are exclusive.
-set_clock_groups -asynchronous -group {clk} -group {wrck}
+# ----------------------------------------------------------------------------
+# Clock crossing
+# ----------------------------------------------------------------------------
+
+# The wrapper clock is unrelated to clk, but some crossing paths must still be
+# short. The clk side reads the FIFO slots with no flop between, a Gray
+# pointer steps one bit at a time only while its bits arrive close together,
+# and the held request fields and the access result are sampled a set number
+# of edges after the handshake. Every path between the domains is bounded to
+# one clk period, clock latency left out, and has no hold check, because the
+# synchronizers and the handshake allow for a sample taken during a change.
+set crossing_max $clk_period
+
+foreach {from to} {clk wrck wrck clk} {
+  set_max_delay -ignore_clock_latency -from [get_clocks $from] -to [get_clocks $to] $crossing_max
+  set_false_path -hold -from [get_clocks $from] -to [get_clocks $to]
+}
 
 # ----------------------------------------------------------------------------
 # Port groups
