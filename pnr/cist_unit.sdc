@@ -170,8 +170,10 @@ if {$unit eq "cist_wrapper"} {
 
   set_input_delay  -clock wrck_ports -max $wrck_max $wrck_inputs
   set_input_delay  -clock wrck_ports -min $in_min   $wrck_inputs
-  set_output_delay -clock wrck_ports -max $wrck_max $wrck_outputs
-  set_output_delay -clock wrck_ports -min $out_min  $wrck_outputs
+
+  # The tester samples wso_o on the falling edge of wrck
+  set_output_delay -clock wrck_ports -clock_fall -max $wrck_max $wrck_outputs
+  set_output_delay -clock wrck_ports -clock_fall -min $out_min  $wrck_outputs
 }
 
 # ----------------------------------------------------------------------------

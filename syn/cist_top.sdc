@@ -60,8 +60,10 @@ set_output_delay -clock clk -min $out_min $clk_outputs
 
 set_input_delay  -clock wrck -max [expr {0.20 * $wrck_period}] $wrck_inputs
 set_input_delay  -clock wrck -min 50                           $wrck_inputs
-set_output_delay -clock wrck -max [expr {0.20 * $wrck_period}] $wrck_outputs
-set_output_delay -clock wrck -min 50                           $wrck_outputs
+
+# The tester samples wso_o on the falling edge of wrck
+set_output_delay -clock wrck -clock_fall -max [expr {0.20 * $wrck_period}] $wrck_outputs
+set_output_delay -clock wrck -clock_fall -min 50                           $wrck_outputs
 
 # ----------------------------------------------------------------------------
 # Drive and load
