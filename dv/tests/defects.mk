@@ -2,7 +2,7 @@
 # defects.mk : quarantine release, tag wrap and epoch close tests
 # ============================================================================
 
-DEFECT_TESTS := t_quar_clr_claimed t_tag_wrap
+DEFECT_TESTS := t_quar_clr_claimed t_tag_wrap t_close_wrapper_wait
 DEFECT_BUILD ?= build/d
 
 # ============================================================================
