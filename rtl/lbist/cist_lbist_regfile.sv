@@ -151,14 +151,19 @@ module cist_lbist_regfile
 
   // The access is decoded in the setup phase, so read data and the error flag
   // leave from flops and no input reaches prdata or pslverr in the same cycle.
+  // The requester is not reset by rst_ni, so an access phase held across the
+  // reset is decoded again in the first cycle after it, while PREADY is low.
   logic                       ready_q;
   logic                       access_q;
+  logic                       decode;
   target_e                    target_q;
   logic                       write_q;
   logic                       error_q;
   logic                       start_bit_q;
   logic                       abort_bit_q;
   logic    [MASK_INDEX_W-1:0] index_q;
+
+  assign decode = apb.psel && (!apb.penable || !ready_q);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -172,8 +177,8 @@ module cist_lbist_regfile
       index_q     <= '0;
     end else begin
       ready_q  <= 1'b1;
-      access_q <= apb.psel && !apb.penable;
-      if (apb.psel && !apb.penable) begin
+      access_q <= decode;
+      if (decode) begin
         target_q    <= sel_target;
         write_q     <= apb.pwrite;
         error_q     <= sel_error;

@@ -60,8 +60,10 @@ module cist_lbist_regfile_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> pready)
   else $error("%m: PREADY low after reset");
 
+  // Checked in reset as well, because the requester is not reset and an
+  // access phase can be held across rst_ni.
   a_setup_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) access |-> $past(psel && !penable))
+  assert property (@(posedge clk_i) access |-> $past((psel && !penable) || (access && !pready)))
   else $error("%m: access phase without a setup phase");
 
   a_request_stable :
@@ -92,7 +94,7 @@ module cist_lbist_regfile_chk
 
   a_locked_refused :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    access && pwrite && locked_target && busy |-> pslverr)
+    access && pready && pwrite && locked_target && busy |-> pslverr)
   else $error("%m: locked register written while busy");
 
   a_config_stable :

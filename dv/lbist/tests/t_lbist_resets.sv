@@ -1,5 +1,5 @@
 // ============================================================================
-// t_lbist_resets.sv : rst_ni and sys_rst_ni alone, APB right after each
+// t_lbist_resets.sv : rst_ni and sys_rst_ni alone, APB across and after each
 // ============================================================================
 
 module t_lbist_resets #(
@@ -67,6 +67,35 @@ module t_lbist_resets #(
     end_edge = tb.env.now_edge() + 1;
   endtask
 
+  // One transfer that meets a rst_ni pulse of 'width' cycles, which the
+  // requester does not see. The access phase is the first reset cycle, or
+  // with 'setup_in_reset' the setup phase is the last one.
+  task automatic held_access(bit write, logic [11:0] addr, logic [31:0] wdata, int width,
+                             bit setup_in_reset, bit expect_error, output logic [31:0] rdata,
+                             input string what);
+    bit error;
+    what = $sformatf("%s, rst_ni low %0d cycles", what, width);
+    tb.env.apb.allow_waits = 1'b1;
+    fork
+      begin
+        if (setup_in_reset) repeat (width - 1) @(negedge tb.clk);
+        tb.env.apb.access(write, addr, wdata, write ? 4'hF : 4'h0, rdata, error);
+      end
+      begin
+        if (!setup_in_reset) @(negedge tb.clk);
+        pulse_reset(1'b0, width);
+      end
+    join
+    tb.env.apb.allow_waits = 1'b0;
+    tb_check(tb.env.apb.last_waits == (setup_in_reset ? 1 : width + 1), $sformatf(
+             "%s: %0d wait states", what, tb.env.apb.last_waits));
+    tb_check(tb.env.apb.last_edge == end_edge + 1, $sformatf(
+             "%s: completed at edge %0d, reset ended at %0d", what, tb.env.apb.last_edge, end_edge
+             ));
+    tb_check(error === expect_error, $sformatf(
+             "%s: PSLVERR %b, expected %b", what, error, expect_error));
+  endtask
+
   initial begin
     tb.begin_test("t_lbist_resets", 64'd71);
     tb.env.power_on();
@@ -105,6 +134,37 @@ module t_lbist_resets #(
     pulse_reset(1'b0, 2);
     access_after_reset("rst_ni during a run", 1'b1);
     tb.env.wait_idle(value);
+
+    // Transfers held in their access phase across rst_ni
+    for (int width = 1; width <= 3; width++) begin
+      tb.env.build_partition(cfg);
+      tb.env.program_registers(cfg);
+      tb.env.start();
+      tb.env.wait_edge(tb.env.start_edge + 30);
+      held_access(1'b1, REG_RESET_WIDTH, 32'd6, width, 1'b0, 1'b1, value,
+                  "RESET_WIDTH written during a run");
+      tb.env.apb.read(REG_STATUS, value);
+      tb_check(value[ST_BUSY] && !value[ST_PART_FREE], $sformatf(
+               "STATUS %h after a transfer held across rst_ni during a run", value));
+      tb.env.apb.expect_read(REG_RESET_WIDTH, 32'd8, '1, "RESET_WIDTH in the release");
+      tb.env.wait_idle(value);
+      tb.env.apb.expect_read(REG_RESET_WIDTH, 32'd8, '1, "RESET_WIDTH after the release");
+
+      held_access(1'b1, REG_IRQ_ENABLE, 32'h1, width, 1'b0, 1'b0, value,
+                  "IRQ_ENABLE written while idle");
+      tb.env.apb.expect_read(REG_IRQ_ENABLE, 32'h1, '1, "IRQ_ENABLE written across rst_ni");
+      held_access(1'b0, REG_VERSION, 32'h0, width, 1'b0, 1'b0, value, "VERSION read");
+      tb_check(value === VERSION_VALUE, $sformatf("VERSION read %h across rst_ni", value));
+      held_access(1'b0, REG_STATUS, 32'h0, width, 1'b0, 1'b0, value, "STATUS read");
+      tb_check(value === 32'h200, $sformatf("STATUS read %h across rst_ni", value));
+
+      held_access(1'b1, REG_IRQ_ENABLE, 32'h1, width, 1'b1, 1'b0, value,
+                  "IRQ_ENABLE set up in the last reset cycle");
+      tb.env.apb.expect_read(REG_IRQ_ENABLE, 32'h1, '1, "IRQ_ENABLE set up in reset");
+      held_access(1'b0, REG_VERSION, 32'h0, width, 1'b1, 1'b0, value,
+                  "VERSION set up in the last reset cycle");
+      tb_check(value === VERSION_VALUE, $sformatf("VERSION read %h set up in reset", value));
+    end
 
     // sys_rst_ni alone mid-run
     tb.env.build_partition(cfg);

@@ -513,6 +513,138 @@ module cist_lbist_regfile_tb
     check_config("after reset in an access");
   endtask
 
+  // A transfer that meets rst_ni, which the requester does not see. With
+  // SETUP_BEFORE the reset is low for 'width' cycles from the access phase,
+  // with SETUP_LAST the setup phase is the last of 'width' reset cycles, and
+  // with SETUP_AFTER the setup phase is the first cycle after them. The
+  // controller is reset with the register file, so its busy flag drops.
+  typedef enum {
+    SETUP_BEFORE,
+    SETUP_LAST,
+    SETUP_AFTER
+  } setup_at_e;
+
+  task automatic reset_xfer(input setup_at_e setup_at, input int width, input bit write,
+                            input logic [11:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit err, output int waits);
+    if (setup_at != SETUP_BEFORE) begin
+      rst_n      = 1'b0;
+      extra_busy = 1'b0;
+      repeat (setup_at == SETUP_LAST ? width - 1 : width) begin
+        @(posedge clk);
+        #1;
+      end
+      if (setup_at == SETUP_AFTER) rst_n = 1'b1;
+    end
+    apb.psel    = 1'b1;
+    apb.penable = 1'b0;
+    apb.pwrite  = write;
+    apb.paddr   = addr;
+    apb.pwdata  = write ? wdata : 32'($urandom);
+    apb.pstrb   = write ? 4'hF : 4'h0;
+    apb.pprot   = 3'($urandom);
+    @(posedge clk);
+    #1;
+    apb.penable = 1'b1;
+    if (setup_at == SETUP_LAST) rst_n = 1'b1;
+
+    waits = 0;
+    forever begin
+      if (setup_at == SETUP_BEFORE) begin
+        rst_n = (waits >= width);
+        if (!rst_n) extra_busy = 1'b0;
+      end
+      @(negedge clk);
+      if (apb.pready === 1'b1) break;
+      waits++;
+      if (waits > 8) begin
+        fail($sformatf("no PREADY for %h after the reset", addr));
+        break;
+      end
+      @(posedge clk);
+      #1;
+    end
+    rdata     = apb.prdata;
+    err       = apb.pslverr;
+    done_edge = edges + 1;
+    @(posedge clk);
+    #1;
+    apb.psel    = 1'b0;
+    apb.penable = 1'b0;
+  endtask
+
+  task automatic expect_reset_xfer(input setup_at_e setup_at, input int width, input bit write,
+                                   input logic [11:0] addr, input logic [31:0] value,
+                                   input bit expect_err, input string what);
+    logic [31:0] rdata;
+    bit          err;
+    int          waits;
+    int          expect_waits;
+    reset_xfer(setup_at, width, write, addr, value, rdata, err, waits);
+    unique case (setup_at)
+      SETUP_BEFORE: expect_waits = width + 1;
+      SETUP_LAST:   expect_waits = 1;
+      default:      expect_waits = 0;
+    endcase
+    what = $sformatf("%s, reset of %0d cycles", what, width);
+    if (waits != expect_waits)
+      fail($sformatf("%s: %0d wait states, expected %0d", what, waits, expect_waits));
+    if (err !== expect_err) fail($sformatf("%s: PSLVERR %0d, expected %0d", what, err, expect_err));
+    if (!write && !expect_err && rdata !== value) begin
+      fail($sformatf("%s: read %h, expected %h", what, rdata, value));
+    end
+    if ((write || expect_err) && rdata !== '0) fail($sformatf("%s: data %h", what, rdata));
+    foreach (config_regs[i]) shadow[config_regs[i].addr] = config_regs[i].reset;
+  endtask
+
+  // A transfer held in its access phase across rst_ni completes after the
+  // reset by the rules on the state then
+  task automatic test_reset_held_access();
+    logic [31:0] status_reset;
+    status_reset = 32'(spec["STATUS_RESET"]);
+
+    for (int width = 1; width <= 3; width++) begin
+      // Locked write during a run, refused because the release keeps BUSY high
+      write(offset("RESET_WIDTH"), 32'd12, 1'b0);
+      extra_busy = 1'b1;
+      part_free  = 1'b0;
+      expect_reset_xfer(SETUP_BEFORE, width, 1'b1, offset("RESET_WIDTH"), 32'd6, 1'b1,
+                        "RESET_WIDTH written across a reset during a run");
+      expect_read(offset("STATUS"), 32'(spec["STATUS_BUSY"]), "STATUS in the release");
+      expect_read(offset("RESET_WIDTH"), 32'(spec["RESET_WIDTH_RESET"]),
+                  "RESET_WIDTH in the release");
+      part_free = 1'b1;
+
+      // Nothing running: the write is performed and reads see reset values
+      expect_reset_xfer(SETUP_BEFORE, width, 1'b1, offset("IRQ_ENABLE"), 32'h1, 1'b0,
+                        "IRQ_ENABLE written across a reset");
+      expect_read(offset("IRQ_ENABLE"), 32'h1, "IRQ_ENABLE after its write across a reset");
+      write(offset("SETTLE"), 32'd9, 1'b0);
+      expect_reset_xfer(SETUP_BEFORE, width, 1'b0, offset("SETTLE"), 32'(spec["SETTLE_RESET"]),
+                        1'b0, "SETTLE read across a reset");
+      expect_reset_xfer(SETUP_BEFORE, width, 1'b0, offset("VERSION"), 32'(spec["VERSION_VALUE"]),
+                        1'b0, "VERSION read across a reset");
+      expect_reset_xfer(SETUP_BEFORE, width, 1'b0, offset("STATUS"), status_reset, 1'b0,
+                        "STATUS read across a reset");
+      expect_reset_xfer(SETUP_BEFORE, width, 1'b0, 12'hFFC, '0, 1'b1,
+                        "unmapped read across a reset");
+
+      // Setup phase in the last reset cycle and in the first cycle after it
+      expect_reset_xfer(SETUP_LAST, width, 1'b1, offset("IRQ_ENABLE"), 32'h1, 1'b0,
+                        "IRQ_ENABLE set up in the last reset cycle");
+      expect_read(offset("IRQ_ENABLE"), 32'h1, "IRQ_ENABLE after its write set up in reset");
+      expect_reset_xfer(SETUP_LAST, width, 1'b0, offset("VERSION"), 32'(spec["VERSION_VALUE"]),
+                        1'b0, "VERSION set up in the last reset cycle");
+      expect_reset_xfer(SETUP_AFTER, width, 1'b1, offset("IRQ_ENABLE"), 32'h1, 1'b0,
+                        "IRQ_ENABLE set up after a reset");
+      expect_read(offset("IRQ_ENABLE"), 32'h1, "IRQ_ENABLE after its write set up after reset");
+      expect_reset_xfer(SETUP_AFTER, width, 1'b0, offset("STATUS"), status_reset, 1'b0,
+                        "STATUS set up after a reset");
+    end
+    write(offset("IRQ_ENABLE"), 32'h0, 1'b0);
+    check_config("after transfers across resets");
+  endtask
+
   task automatic test_read_write();
     repeat (4) begin
       foreach (config_regs[i]) begin
@@ -961,6 +1093,7 @@ module cist_lbist_regfile_tb
     test_reset();
     test_read_write();
     test_reset_mid_access();
+    test_reset_held_access();
     test_refused_writes();
     test_unmapped();
     test_lock();
