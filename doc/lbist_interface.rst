@@ -161,8 +161,13 @@ reset does alone.
 While ``rst_ni`` or ``sys_rst_ni`` is low, ``pready_o``, ``sin_ready_o`` and
 ``sout_valid_o`` are low, so no port accepts a transfer while the logic
 behind it is in reset. An APB access may start in the first cycle after
-reset ends and completes without wait states. Stream ports accept beats again
-only in a new run.
+reset ends and completes without wait states. A transfer that was in its setup
+or access phase during the reset completes after the reset with the reset
+values. ``pready_o`` stays low in the first cycle after the reset and rises in
+the second, and the transfer is performed or refused by the rules of section
+10.1 on the state then. A write to a locked register is therefore refused
+while the release of section 4.4 keeps STATUS.BUSY high. Stream ports accept
+beats again only in a new run.
 
 4 Partition ownership
 =====================
@@ -594,12 +599,12 @@ while STATUS.FLUSHING is high.
 10.1 Access rules
 -----------------
 
-Registers are 32 bits wide and are accessed with zero wait states. Reads
-return the value held before the edge at which the access completes. A write
-with ``pstrb_i`` other than 4'b1111, a write to a read-only register, an
-access to an unmapped address and a write of a value outside a field's range
-complete with PSLVERR and change nothing. Unused bits read as zero and are
-ignored on write.
+Registers are 32 bits wide and are accessed with zero wait states, except for
+a transfer that meets a reset (section 3). Reads return the value held before
+the edge at which the access completes. A write with ``pstrb_i`` other than
+4'b1111, a write to a read-only register, an access to an unmapped address and
+a write of a value outside a field's range complete with PSLVERR and change
+nothing. Unused bits read as zero and are ignored on write.
 
 The configuration registers (marked "locked") refuse writes with PSLVERR
 while STATUS.BUSY is high. STATUS.BUSY is high while the controller runs,
