@@ -91,6 +91,7 @@ module cist_wrapper_eqv
       u_wrapper.u_cdc.mgr_armed_q,
       u_wrapper.u_cdc.mgr_seen_q,
       u_wrapper.u_cdc.state_q,
+      u_wrapper.u_cdc.ack_q,
       u_wrapper.u_cdc.apb_write_q,
       u_wrapper.u_cdc.apb_addr_q,
       u_wrapper.u_cdc.apb_wdata_q,

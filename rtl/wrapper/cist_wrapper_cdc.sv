@@ -333,15 +333,19 @@ module cist_wrapper_cdc
     endcase
   end
 
-  // After a reset the request is served only once it has been seen low
+  // After a reset the request is served only once it has been seen low.
+  // The acknowledge crosses to wrck, so it has a flop of its own. A decode
+  // of the state can glitch to ACK between SETUP and ACCESS.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       state_q     <= ST_WAIT_LOW;
+      ack_q       <= 1'b0;
       apb_write_q <= 1'b0;
       apb_addr_q  <= '0;
       apb_wdata_q <= '0;
     end else begin
       state_q <= state_next;
+      ack_q   <= (state_next == ST_ACK);
       if (state_next == ST_SETUP) begin
         apb_write_q <= write_q;
         apb_addr_q  <= addr_q;
@@ -359,7 +363,6 @@ module cist_wrapper_cdc
     end
   end
 
-  assign ack_q           = (state_q == ST_ACK);
   assign mgr_idle        = (state_q == ST_IDLE);
 
   assign reg_apb.psel    = (state_q inside {ST_SETUP, ST_ACCESS});

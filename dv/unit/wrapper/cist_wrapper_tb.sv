@@ -135,6 +135,12 @@ module cist_wrapper_tb;
     end
   end
 
+  realtime wrck_rise_at = 0;
+
+  always @(posedge wrck) begin
+    wrck_rise_at = $realtime;
+  end
+
   // WSO must stay low through a wrapper reset
   always @(posedge wrck) begin
     if (!port.wrst_n && port.wso !== 1'b0) begin
@@ -180,6 +186,14 @@ module cist_wrapper_tb;
   task automatic set_hold(input bit value);
     @(negedge clk);
     u_img.hold = value;
+  endtask
+
+  task automatic set_completer(input int unsigned min_wait, input int unsigned max_wait,
+                               input int unsigned error_pct);
+    @(negedge clk);
+    u_apb.min_wait  = min_wait;
+    u_apb.max_wait  = max_wait;
+    u_apb.error_pct = error_pct;
   endtask
 
   task automatic wait_link();
@@ -825,6 +839,86 @@ module cist_wrapper_tb;
   endtask
 
   // ==========================================================================
+  // Acknowledge glitch
+  // ==========================================================================
+
+  // The manager state passes from SETUP to ACCESS with bit 0 falling and
+  // bit 1 rising, so a decode of ACK can show a glitch there. The state
+  // register is forced to ACK across one wrck rising edge and between two clk
+  // edges, and then restored. No flop on the clk side sees the glitch.
+  task automatic ack_glitch(output bit injected);
+    realtime next_rise;
+    realtime clk_edge;
+
+    injected = 1'b0;
+    wait (u_dut.u_cdc.state_q == u_dut.u_cdc.ST_ACCESS);
+    forever begin
+      @(posedge clk);
+      clk_edge = $realtime;
+      #0.05;
+      if (u_dut.u_cdc.state_q != u_dut.u_cdc.ST_ACCESS) begin
+        return;
+      end
+      next_rise = wrck_rise_at + wrck_ps / 1000.0;
+      if (next_rise > $realtime + 0.05 && next_rise + 0.1 < clk_edge + clk_ps / 1000.0 - 0.05) begin
+        force u_dut.u_cdc.state_q = u_dut.u_cdc.ST_ACK;
+        @(posedge wrck);
+        #0.1;
+        force u_dut.u_cdc.state_q = u_dut.u_cdc.ST_ACCESS;
+        release u_dut.u_cdc.state_q;
+        injected = 1'b1;
+        return;
+      end
+    end
+  endtask
+
+  // One access with the glitch in its APB wait states. DONE must wait for
+  // the transfer, and ERROR and the read data must be its own.
+  task automatic glitch_access(input bit write, input logic [15:0] addr, input logic [31:0] data);
+    bit injected;
+    int log_start;
+    int log_at_done;
+
+    log_start = u_apb.log_q.size();
+    fork
+      check_access(write, addr, data);
+      begin
+        ack_glitch(injected);
+        wait (u_dut.u_cdc.acc_done_o);
+        log_at_done = u_apb.log_q.size();
+      end
+    join
+    if (!injected) begin
+      fail($sformatf("no acknowledge glitch injected in the access to %h", addr));
+    end else if (log_at_done != log_start + 1) begin
+      fail($sformatf("DONE for the access to %h before its transfer completed", addr));
+    end
+  endtask
+
+  // A good read leaves its result behind, then a read of another register
+  // and a write refused with PSLVERR each see the glitch. The transfer must
+  // still be waiting when the glitch has crossed, three wrck cycles later, so
+  // the completer adds at least 12 wait states and more with a slow wrck.
+  task automatic test_ack_glitch();
+    int unsigned waits;
+
+    waits = 3 * wrck_ps / clk_ps + 2;
+    if (waits < 12) begin
+      waits = 12;
+    end
+
+    set_completer(0, 3, 0);
+    check_access(1'b1, 16'h0040, 32'hC0DE_0010);
+    check_access(1'b1, 16'h0080, 32'hC0DE_0020);
+
+    set_completer(waits, waits, 0);
+    check_access(1'b0, 16'h0040, '0);
+    glitch_access(1'b0, 16'h0080, '0);
+    glitch_access(1'b1, 16'h8080, 32'hDEAD_8080);
+    set_completer(0, 3, 10);
+  endtask
+
+  // ==========================================================================
   // Reset storm
   // ==========================================================================
 
@@ -1050,6 +1144,7 @@ module cist_wrapper_tb;
       test_paths();
       test_registers(30);
       test_refused_access();
+      test_ack_glitch();
       test_images();
       test_full();
       test_wrap_reset_mid_access();

@@ -10,6 +10,7 @@ module cist_wrapper_tb_apb
           cist_apb_if.slave apb
 );
 
+  int unsigned min_wait = 0;
   int unsigned max_wait = 3;
   int unsigned error_pct = 10;
   bit stall = 1'b0;
@@ -39,7 +40,7 @@ module cist_wrapper_tb_apb
       wait_q <= 0;
     end else if (apb.psel && !apb.penable) begin
       setups  <= setups + 1;
-      wait_q  <= $urandom_range(max_wait, 0);
+      wait_q  <= $urandom_range(max_wait, min_wait);
       error_q <= reg_error(apb.paddr) || ($urandom_range(99, 0) < error_pct);
       rdata_q <= peek(apb.paddr);
     end else if (apb.psel && apb.penable && !ready && wait_q != 0) begin
