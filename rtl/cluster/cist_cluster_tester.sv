@@ -145,6 +145,7 @@ module cist_cluster_tester
         .cmd_i             (cmd),
         .cmd_op_i          (cmd_info.op),
         .cmd_core_i        (cmd_info.core),
+        .claimed_i         (run[j].claimed),
         .fill_o            (fill[j]),
         .fill_verdict_o    (fill_verdict[j]),
         .busy_o            (verdict_busy[j]),

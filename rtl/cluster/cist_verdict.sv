@@ -27,6 +27,9 @@ module cist_verdict
     input cmd_op_e                 cmd_op_i,
     input logic    [CORE_ID_W-1:0] cmd_core_i,
 
+    // Claim of the core
+    input logic claimed_i,
+
     // Classified verdict
     output logic     fill_o,
     output verdict_t fill_verdict_o,
@@ -61,6 +64,8 @@ module cist_verdict
   logic                  cmd_here;
   logic                  quar_q;
   logic                  quar_d;
+  logic                  clear_pending_q;
+  logic                  clear_pending_d;
   logic                  suspect_valid_q;
   logic                  suspect_valid_d;
   logic   [  SNIP_W-1:0] suspect_snippet_q;
@@ -127,20 +132,35 @@ module cist_verdict
 
   assign cmd_here                    = cmd_i && (cmd_core_i == CORE);
 
-  // A verdict in the same cycle as a command for this core is applied after it
+  // A QUAR_CLR for a claimed core is held until the release, so eligibility
+  // never rises under grant and a failure in the claim still counts the old
+  // state. A later QUAR_SET cancels it. A verdict in the same cycle as a
+  // command for this core is applied after it.
   always_comb begin
     quar_d            = quar_q;
     suspect_valid_d   = suspect_valid_q;
     suspect_snippet_d = suspect_snippet_q;
+    clear_pending_d   = clear_pending_q;
+
+    if (clear_pending_q && !claimed_i) begin
+      quar_d          = 1'b0;
+      suspect_valid_d = 1'b0;
+      clear_pending_d = 1'b0;
+    end
 
     if (cmd_here) begin
       unique case (cmd_op_i)
         CMD_QUAR_SET: begin
-          quar_d = 1'b1;
+          quar_d          = 1'b1;
+          clear_pending_d = 1'b0;
         end
         CMD_QUAR_CLR: begin
-          quar_d          = 1'b0;
-          suspect_valid_d = 1'b0;
+          if (claimed_i) begin
+            clear_pending_d = 1'b1;
+          end else begin
+            quar_d          = 1'b0;
+            suspect_valid_d = 1'b0;
+          end
         end
         CMD_SUSPECT_CLR: begin
           suspect_valid_d = 1'b0;
@@ -173,10 +193,12 @@ module cist_verdict
       quar_q            <= 1'b0;
       suspect_valid_q   <= 1'b0;
       suspect_snippet_q <= '0;
+      clear_pending_q   <= 1'b0;
     end else begin
       quar_q            <= quar_d;
       suspect_valid_q   <= suspect_valid_d;
       suspect_snippet_q <= suspect_snippet_d;
+      clear_pending_q   <= clear_pending_d;
     end
   end
 

@@ -37,6 +37,7 @@ module cist_core_iso
     output logic bound_buf_o,
     output logic result_valid_o,
     input  logic result_ack_i,
+    output logic claimed_o,
 
     // Local target and compactor
     output logic serve_o,
@@ -367,6 +368,12 @@ module cist_core_iso
   assign claim_req_o      = req_q;
   assign core_rst_no      = core_rst_nq;
   assign core_test_boot_o = test_boot_q;
+
+  // The claim ends in the cycle in which grant is sampled low, so a pending
+  // quarantine clear lands on the edge that ends the claim and the core never
+  // raises a fence request on the old bit.
+  assign claimed_o = (state_q != ST_IDLE) && (state_q != ST_FENCE)
+                     && !(((state_q == ST_RELEASE) || (state_q == ST_HOLD)) && !claim_gnt_i);
 
   // ==========================================================================
   // Binding and verdict, manager domain

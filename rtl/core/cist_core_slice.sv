@@ -83,6 +83,7 @@ module cist_core_slice
       .bound_buf_o     (bound_buf),
       .result_valid_o  (run.result_valid),
       .result_ack_i    (run.result_ack),
+      .claimed_o       (run.claimed),
       .serve_o         (serve),
       .flush_o         (flush),
       .init_start_o    (init_start),

@@ -23,15 +23,18 @@ interface cist_run_if;
 
   logic                  quarantined;  // core domain
 
+  // Claim
+  logic                  claimed;      // core domain: from the claim request to its release
+
   modport cluster (
     output want, active_buf, hdr, result_ack, quarantined,
-    input  bind_now, unbind, bound_buf,
+    input  bind_now, unbind, bound_buf, claimed,
     input  result_valid, result_cause, result_sig, result_retired, result_cycles
   );
 
   modport core (
     input  want, active_buf, hdr, result_ack, quarantined,
-    output bind_now, unbind, bound_buf,
+    output bind_now, unbind, bound_buf, claimed,
     output result_valid, result_cause, result_sig, result_retired, result_cycles
   );
 endinterface
