@@ -474,13 +474,19 @@ ports gated, and its request falls. A fence claim can be aborted like any
 claim and is then raised again. A job dispatched in the cycle in which
 ``disp_eligible_o[c]`` falls runs, and the core is fenced after it. A core quarantined by ``QUAR_SET`` while claimed
 finishes or aborts its run as usual and is fenced at its release.
-``QUAR_CLR`` clears quarantine and suspect state. The core then leaves reset
-in pass-through, once its grant is low, and ``disp_eligible_o[c]`` rises.
-Quarantine survives a manager reset.
+``QUAR_CLR`` clears quarantine and suspect state. It takes effect at once for
+a core that is not claimed. For a claimed core, from the first cycle in which
+``disp_claim_req_o[c]`` is high until grant is sampled low at the end of the
+claim (a fence claim included), the clear is held, so a verdict of that claim
+is classified with the state in force. Both are cleared on the edge that ends
+the claim. The core then leaves reset in pass-through and
+``disp_eligible_o[c]`` rises, never while grant is high. ``SUSPECT_CLR``
+takes effect at once, claimed or not. Quarantine survives a manager reset.
 
 QUAR_SET, QUAR_CLR and SUSPECT_CLR act when their ring command reaches the
-core's cluster, at most ``NUM_CLUSTERS + 8`` cycles after the write completes.
-QUAR_LO, QUAR_HI and ``disp_eligible_o`` change then.
+core's cluster, at most ``NUM_CLUSTERS + 8`` cycles after the write completes,
+and a held QUAR_CLR acts at the end of the claim. QUAR_LO, QUAR_HI and
+``disp_eligible_o`` change then.
 
 7 Core ports under test
 =======================
@@ -767,6 +773,7 @@ The outcome of requests that meet on one resource is listed below.
    APB write to a descriptor during its fetch      fetch uses the old value, last status write wins
    software and verdict quarantine of one core     both set the bit, one QUARANTINE interrupt
    QUAR_CLR while the core is claimed              takes effect at its release
+   QUAR_SET while a QUAR_CLR is held               the later command wins, the core stays quarantined
    SUSPECT_CLR while the core is claimed           takes effect at once, and the run is classified as not suspect
    verdict and APB read of one pass bitmap row     order free, the read returns either value
    two verdicts for one bitmap row                 applied in arrival order, both recorded
