@@ -15,4 +15,5 @@ rtl/cluster/cist_cluster_sched.sv
 rtl/cluster/cist_cluster_tester.sv
 dv/chk/cist_cluster_tester_chk.sv
 dv/unit/cluster/cist_cluster_tb_pkg.sv
++incdir+dv/unit/cluster
 dv/unit/cluster/cist_cluster_tb.sv

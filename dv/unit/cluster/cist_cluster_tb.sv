@@ -97,6 +97,7 @@ module cist_cluster_tb;
   logic     [    PORTS-1:0] req_drive;
   logic     [    PORTS-1:0] sel_drive;
   logic     [ROW_IDX_W-1:0] row_drive    [PORTS];
+  logic     [    CORES-1:0] claimed_drive = '0;
 
   logic     [    CORES-1:0] want;
   logic     [    CORES-1:0] ack;
@@ -118,6 +119,7 @@ module cist_cluster_tb;
     assign run_link[j].result_sig     = sig_drive[j];
     assign run_link[j].result_retired = retired_drive[j];
     assign run_link[j].result_cycles  = cycles_drive[j];
+    assign run_link[j].claimed        = claimed_drive[j];
 
     assign want[j]                    = run_link[j].want;
     assign ack[j]                     = run_link[j].result_ack;
@@ -677,6 +679,7 @@ module cist_cluster_tb;
       end
       drive_ring();
     end
+    drive_claims();
 
     if (cyc > TIMEOUT) begin
       tb_fail("timeout");
@@ -841,6 +844,8 @@ module cist_cluster_tb;
       $fatal(1, "FAIL %s", NAME);
     end
   endtask
+
+  `include "cist_cluster_tb_quar.svh"
 
   // ==========================================================================
   // Test sequence
@@ -1202,6 +1207,7 @@ module cist_cluster_tb;
     wait_agents_idle("end of random windows");
     drain_verdicts("end of random windows");
     quiet_check("end of random windows");
+    quar_clear_in_claims(tag);
     for (int j = 1; j < CORES; j++) bind_enable[j] = 1;
     send_cmd(CMD_QUAR_SET, CLUSTER_ID * CORES);
     quiet_check("before system reset");

@@ -96,6 +96,8 @@ package cist_cluster_tb_pkg;
     bit                       quar           [CORES];
     bit                       suspect_valid  [CORES];
     logic         [      7:0] suspect_snippet[CORES];
+    bit                       claimed        [CORES];
+    bit                       clear_pending  [CORES];
 
     bit                       expect_valid   [CORES];
     verdict_t                 expect_verdict [CORES];
@@ -125,6 +127,8 @@ package cist_cluster_tb_pkg;
         quar[j]            = 0;
         suspect_valid[j]   = 0;
         suspect_snippet[j] = '0;
+        claimed[j]         = 0;
+        clear_pending[j]   = 0;
       end
       mgr_reset();
     endfunction
@@ -221,9 +225,21 @@ package cist_cluster_tb_pkg;
             CMD_QUAR_SET, CMD_QUAR_CLR, CMD_SUSPECT_CLR: begin
               slot = int'(cmd.core) % CORES;
               if (int'(cmd.core) / CORES == cluster_id) begin
-                if (cmd.op == CMD_QUAR_SET) quar[slot] = 1;
-                if (cmd.op == CMD_QUAR_CLR) quar[slot] = 0;
-                if (cmd.op != CMD_QUAR_SET) suspect_valid[slot] = 0;
+                case (cmd.op)
+                  CMD_QUAR_SET: begin
+                    quar[slot]          = 1;
+                    clear_pending[slot] = 0;
+                  end
+                  CMD_QUAR_CLR: begin
+                    if (claimed[slot]) begin
+                      clear_pending[slot] = 1;
+                    end else begin
+                      quar[slot]          = 0;
+                      suspect_valid[slot] = 0;
+                    end
+                  end
+                  default: suspect_valid[slot] = 0;
+                endcase
               end
             end
             default: ;
@@ -240,6 +256,16 @@ package cist_cluster_tb_pkg;
     function void bind_core(int j, int b);
       count[b]++;
       if (count[b] > CORES) fail($sformatf("buffer %0d bound %0d times", b, count[b]));
+    endfunction
+
+    // A QUAR_CLR during the claim takes effect at its release
+    function void claim(int j, bit on);
+      if (!on && claimed[j] && clear_pending[j]) begin
+        quar[j]          = 0;
+        suspect_valid[j] = 0;
+        clear_pending[j] = 0;
+      end
+      claimed[j] = on;
     endfunction
 
     function void unbind_core(int j, int b);
