@@ -93,6 +93,8 @@ module t_quar_clr_claimed #(
   task automatic expect_rise_after_release(longint unsigned release_cycle, string what);
     wait_eligible(1'b1, what);
     rose_at = cycle;
+    // Once the clear has taken effect the core may be claimed again for a run
+    watch_eligible = 1'b0;
     tb_check(rose_at >= release_cycle && !tb.disp_claim_gnt[FAULTY_CORE], $sformatf(
              "core %0d: eligible rose at %0d, grant fell at %0d (%s)",
              FAULTY_CORE,
