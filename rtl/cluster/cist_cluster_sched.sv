@@ -218,15 +218,16 @@ module cist_cluster_sched
 
   assign rotate   = cmd_i && (cmd_info_i.op == CMD_ROTATE) && (state_q[standby] == BUF_READY);
 
-  // A ready image that was never rotated in belongs to the closing epoch, so
-  // the close frees it for the next epoch's first image. An image that ends
-  // after an early close still holds the old tag and is freed by the next open.
+  // An image is run only in the epoch that streamed it, and the 4-bit tag of
+  // a later epoch can match its own. The close therefore retires the active
+  // image and frees a ready one. An image that ends after an early close
+  // still holds the old tag and is freed by the next open.
   assign close    = cmd_i && (cmd_info_i.op == CMD_EPOCH_CLOSE);
   assign reopen   = cmd_i && (cmd_info_i.op == CMD_EPOCH_OPEN);
   assign active_d = rotate ? standby : active_q;
 
-  // A bind in the rotate cycle still lands on the old buffer, so it counts
-  // towards RETIRING.
+  // A bind in the rotate or close cycle still lands on the active buffer, so
+  // it counts towards RETIRING.
   always_comb begin
     for (int b = 0; b < NUM_BUFS; b++) begin
       state_d[b] = state_q[b];
@@ -249,7 +250,7 @@ module cist_cluster_sched
           end
         end
         BUF_ACTIVE: begin
-          if (rotate) begin
+          if (rotate || close) begin
             state_d[b] = ((count_q[b] != '0) || bind_any) ? BUF_RETIRING : BUF_FREE;
           end
         end

@@ -1118,6 +1118,52 @@ module cist_cluster_tb;
     quiet_check("rotate without a ready buffer");
 
     // ------------------------------------------------------------------------
+    // An image left active at a close is not run when the tag comes round
+    // ------------------------------------------------------------------------
+
+    // Slot 0 is still bound when the close comes and slot 1 never ran
+    load(make_image(45, tag, 0, 4'b0011));
+    rotate();
+    quiet_check("image active before the close");
+    if (want != 4'b0011) tb_fail($sformatf("want %b before the close, expected 0011", want));
+    model.last_class[0] = -1;
+    plan[0]             = PLAN_PASS;
+    hold[0]             = 1;
+    bind_enable[0]      = 1;
+    while (astate[0] != A_READ) @(posedge clk);
+    bind_enable[0] = 0;
+    send_cmd(CMD_EPOCH_CLOSE);
+    quiet_check("closed with slot 0 bound");
+    if (stat_link.idle) tb_fail("idle after the close with slot 0 bound");
+    hold[0] = 0;
+    wait_verdict(0, "run over the close");
+    wait_agents_idle("run over the close");
+    drain_verdicts("run over the close");
+    quiet_check("run over the close ended");
+    if (!stat_link.idle) tb_fail("not idle after the last run of the closed epoch");
+
+    // Fifteen empty epochs, then the tag of the closed epoch again
+    for (int e = 0; e < 16; e++) begin
+      tag = (tag + 1) % 16;
+      send_cmd(CMD_EPOCH_OPEN, 0, tag);
+      if (e < 15) send_cmd(CMD_EPOCH_CLOSE);
+    end
+    quiet_check("tag come round");
+    if (want != '0) tb_fail($sformatf("want %b on an image of an earlier epoch", want));
+    runs           = runs_done[1];
+    plan[1]        = PLAN_PASS;
+    bind_enable[1] = 1;
+    wait_cycles(300);
+    bind_enable[1] = 0;
+    wait_agents_idle("tag come round");
+    if (runs_done[1] != runs) tb_fail("slot 1 ran an image of an earlier epoch");
+
+    load(make_image(46, tag, 0, 4'b0010));
+    rotate();
+    run_once(1, PLAN_PASS, CLASS_PASS, "first image after the tag came round");
+    drain_verdicts("first image after the tag came round");
+
+    // ------------------------------------------------------------------------
     // Manager reset in mid-traffic
     // ------------------------------------------------------------------------
 

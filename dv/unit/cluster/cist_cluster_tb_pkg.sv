@@ -221,7 +221,12 @@ package cist_cluster_tb_pkg;
               open_tag = cmd.epoch;
               for (int j = 0; j < CORES; j++) passed_valid[j] = 0;
             end
-            CMD_EPOCH_CLOSE: open = 0;
+            CMD_EPOCH_CLOSE: begin
+              open = 0;
+              if (state[active] == M_ACTIVE) begin
+                state[active] = (count[active] != 0) ? M_RETIRING : M_FREE;
+              end
+            end
             CMD_QUAR_SET, CMD_QUAR_CLR, CMD_SUSPECT_CLR: begin
               slot = int'(cmd.core) % CORES;
               if (int'(cmd.core) / CORES == cluster_id) begin
