@@ -634,8 +634,9 @@ epoch open, or by itself while TEST_EN and EPOCH_AUTO are set and no epoch is
 open. Opening increments the 4-bit epoch tag and EPOCH_COUNT, clears the
 current pass bitmap and broadcasts the open command. The first image of the
 epoch is rotated in as soon as it is ready everywhere, without waiting for a
-window to expire. Runs start only on an image whose tag equals the open
-epoch's tag.
+window to expire. Runs start only on an image streamed in the open epoch. An
+image still held by a cluster when its epoch closes is never run again, even
+when a later epoch has the same 4-bit tag.
 
 An epoch closes on the first of these events:
 
@@ -666,9 +667,9 @@ rotation happens when the window timer has expired and the next image has
 ended good at every cluster. The window timer is loaded with WINDOW_LEN at
 each rotation.
 
-A core runs the active image when the epoch is open, the image's tag is the
-open epoch's, its need bit is set, it has not given a verdict in this window
-and it is not quarantined. Each core gives at most one verdict per window. An
+A core runs the active image when the image was streamed in the open epoch,
+the core's need bit is set, it has not given a verdict in this window and it
+is not quarantined. Each core gives at most one verdict per window. An
 aborted run gives none.
 
 A core's need bit for an image is taken from the image's need mask and is
