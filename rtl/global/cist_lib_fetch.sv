@@ -64,6 +64,9 @@ module cist_lib_fetch
   logic                           wrap_done;
   logic                           wrap_good;
   logic                           wrap_cut;
+  logic                           wrap_abandoned;
+  logic                           abandon_q;
+  logic                           abandoned_q;
 
   logic         [     ADDR_W-1:0] burst_addr_q;
   logic         [IMG_BEATS_W-1:0] beats_left_q;
@@ -148,14 +151,17 @@ module cist_lib_fetch
   // before its two words can leave the output register.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      state_q  <= ST_IDLE;
-      status_q <= DESC_NEW;
-      good_q   <= 1'b0;
+      state_q     <= ST_IDLE;
+      status_q    <= DESC_NEW;
+      good_q      <= 1'b0;
+      abandoned_q <= 1'b0;
     end else begin
       unique case (state_q)
         ST_IDLE: begin
           if (fetch.start_valid) begin
-            state_q <= ST_CHECK;
+            state_q     <= ST_CHECK;
+            status_q    <= fetch.desc.status;
+            abandoned_q <= 1'b0;
           end
         end
         ST_CHECK: begin
@@ -184,14 +190,19 @@ module cist_lib_fetch
         end
         ST_WRAP: begin
           if (wrap_done) begin
-            state_q <= ST_END;
-            good_q  <= wrap_good;
-            if (wrap_cut) begin
-              status_q <= DESC_AXI_ERR;
-            end else if (!wrap_good) begin
-              status_q <= DESC_CRC_ERR;
-            end else begin
-              status_q <= DESC_GOOD;
+            state_q     <= ST_END;
+            good_q      <= wrap_good;
+            abandoned_q <= wrap_abandoned;
+
+            // An abandoned image keeps the status loaded at the start
+            if (!wrap_abandoned) begin
+              if (wrap_cut) begin
+                status_q <= DESC_AXI_ERR;
+              end else if (!wrap_good) begin
+                status_q <= DESC_CRC_ERR;
+              end else begin
+                status_q <= DESC_GOOD;
+              end
             end
           end
         end
@@ -205,8 +216,9 @@ module cist_lib_fetch
     end
   end
 
-  assign fetch.done_valid = (state_q == ST_END) && img.ready;
-  assign fetch.done_status = status_q;
+  assign fetch.done_valid     = (state_q == ST_END) && img.ready;
+  assign fetch.done_status    = status_q;
+  assign fetch.done_abandoned = abandoned_q;
 
   // ==========================================================================
   // Burst issue
@@ -469,10 +481,20 @@ module cist_lib_fetch
 
   assign wrap_start = (state_q == ST_CHECK) && legal && from_wrapper_q;
 
+  // The close comes from the sequencer block, so it is registered here
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      abandon_q <= 1'b0;
+    end else begin
+      abandon_q <= fetch.abandon && (state_q == ST_WRAP);
+    end
+  end
+
   cist_lib_wimg u_wimg (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .start_i     (wrap_start),
+      .abandon_i   (abandon_q),
       .words_i     (length_q[IMG_LEN_W-1:3]),
       .crc_expect_i(crc_expect_q),
       .wimg        (wimg),
@@ -481,7 +503,8 @@ module cist_lib_fetch
       .out_ready_i (img.ready),
       .done_o      (wrap_done),
       .good_o      (wrap_good),
-      .cut_o       (wrap_cut)
+      .cut_o       (wrap_cut),
+      .abandoned_o (wrap_abandoned)
   );
 
   // ==========================================================================

@@ -10,6 +10,7 @@ module cist_lib_wimg
     input  logic                clk_i,
     input  logic                rst_ni,
     input  logic                start_i,
+    input  logic                abandon_i,
     input  logic [ WORDS_W-1:0] words_i,
     input  logic [        31:0] crc_expect_i,
            cist_wimg_if.dst     wimg,
@@ -18,7 +19,8 @@ module cist_lib_wimg
     input  logic                out_ready_i,
     output logic                done_o,
     output logic                good_o,
-    output logic                cut_o
+    output logic                cut_o,
+    output logic                abandoned_o
 );
 
   localparam logic [31:0] CRC_INIT = 32'hFFFF_FFFF;
@@ -38,6 +40,7 @@ module cist_lib_wimg
   logic   [       31:0] crc_expect_q;
   logic                 cut_q;
   logic                 good_q;
+  logic                 abandoned_q;
   logic                 take_word;
 
   // ==========================================================================
@@ -46,16 +49,17 @@ module cist_lib_wimg
 
   // Data words go straight to the ring head. Tokens before the start marker
   // belong to an older image and are dropped. A start marker inside an image
-  // ends it bad and is left for the next fetch.
+  // ends it bad and is left for the next fetch. Once abandoned, no token is
+  // taken, so what the tester pushes after a close waits for the next fetch.
   always_comb begin
     unique case (state_q)
-      ST_WAIT_SOF: wimg.ready = 1'b1;
-      ST_TAKE:     wimg.ready = wimg.cut || (!wimg.sof && out_ready_i);
+      ST_WAIT_SOF: wimg.ready = !abandon_i;
+      ST_TAKE:     wimg.ready = !abandon_i && (wimg.cut || (!wimg.sof && out_ready_i));
       default:     wimg.ready = 1'b0;
     endcase
   end
 
-  assign out_valid_o = (state_q == ST_TAKE) && wimg.valid && !wimg.sof && !wimg.cut;
+  assign out_valid_o = (state_q == ST_TAKE) && !abandon_i && wimg.valid && !wimg.sof && !wimg.cut;
   assign out_data_o  = wimg.data;
   assign take_word   = out_valid_o && out_ready_i;
 
@@ -69,6 +73,7 @@ module cist_lib_wimg
       words_left_q <= '0;
       crc_expect_q <= '0;
       cut_q        <= 1'b0;
+      abandoned_q  <= 1'b0;
     end else begin
       unique case (state_q)
         ST_IDLE: begin
@@ -77,15 +82,24 @@ module cist_lib_wimg
             words_left_q <= words_i;
             crc_expect_q <= crc_expect_i;
             cut_q        <= 1'b0;
+            abandoned_q  <= 1'b0;
           end
         end
         ST_WAIT_SOF: begin
-          if (wimg.valid && wimg.sof) begin
+          if (abandon_i) begin
+            state_q     <= ST_SETTLE;
+            cut_q       <= 1'b1;
+            abandoned_q <= 1'b1;
+          end else if (wimg.valid && wimg.sof) begin
             state_q <= ST_TAKE;
           end
         end
         ST_TAKE: begin
-          if (wimg.valid && (wimg.cut || wimg.sof)) begin
+          if (abandon_i) begin
+            state_q     <= ST_SETTLE;
+            cut_q       <= 1'b1;
+            abandoned_q <= 1'b1;
+          end else if (wimg.valid && (wimg.cut || wimg.sof)) begin
             state_q <= ST_SETTLE;
             cut_q   <= 1'b1;
           end else if (take_word) begin
@@ -134,8 +148,9 @@ module cist_lib_wimg
     end
   end
 
-  assign done_o = (state_q == ST_DONE);
-  assign good_o = good_q;
-  assign cut_o  = cut_q;
+  assign done_o      = (state_q == ST_DONE);
+  assign good_o      = good_q;
+  assign cut_o       = cut_q;
+  assign abandoned_o = abandoned_q;
 
 endmodule

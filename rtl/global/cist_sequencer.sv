@@ -294,6 +294,7 @@ module cist_sequencer
   logic                         end_seen_q;
   logic                         end_good_q;
   desc_status_e                 done_status_q;
+  logic                         abandoned_q;
   logic                         image_good_q;
   logic                         stream_done;
   logic                         status_changed;
@@ -394,12 +395,14 @@ module cist_sequencer
       end_seen_q    <= 1'b0;
       end_good_q    <= 1'b0;
       done_status_q <= DESC_NEW;
+      abandoned_q   <= 1'b0;
       image_good_q  <= 1'b0;
     end else if ((state_q == ST_REFRESH) && !close_req_q && need_have_q && (fresh_need != '0)) begin
       fetch_valid_q <= 1'b1;
       img_valid_q   <= 1'b1;
       done_seen_q   <= 1'b0;
       end_seen_q    <= 1'b0;
+      abandoned_q   <= 1'b0;
     end else begin
       if (fetch.start_ready) begin
         fetch_valid_q <= 1'b0;
@@ -410,6 +413,7 @@ module cist_sequencer
       if (fetch.done_valid) begin
         done_seen_q   <= 1'b1;
         done_status_q <= fetch.done_status;
+        abandoned_q   <= fetch.done_abandoned;
       end
       if (ring.img_end_sent) begin
         end_seen_q <= 1'b1;
@@ -428,12 +432,14 @@ module cist_sequencer
     img_start.length  = desc_q.length;
   end
 
-  assign fetch.start_valid = fetch_valid_q;
-  assign fetch.desc        = desc_q;
+  // A wrapper image may never come, so a close abandons it
+  assign fetch.start_valid  = fetch_valid_q;
+  assign fetch.desc         = desc_q;
   assign fetch.from_wrapper = ctl.img_src;
-  assign ring.img_valid    = img_valid_q;
-  assign ring.img_start    = img_start;
-  assign ring.img_need     = MAX_CORES'(need_q);
+  assign fetch.abandon      = close_req_q;
+  assign ring.img_valid     = img_valid_q;
+  assign ring.img_start     = img_start;
+  assign ring.img_need      = MAX_CORES'(need_q);
 
   // ==========================================================================
   // Retry queue pops
@@ -444,7 +450,7 @@ module cist_sequencer
 
   assign drop_retry = from_retry_q && (((state_q == ST_DECIDE) && !qualify) ||
                                        refresh_empty ||
-                                       ((state_q == ST_AFTER) && !image_good_q));
+                                       ((state_q == ST_AFTER) && !image_good_q && !abandoned_q));
   assign take_retry = from_retry_q && (state_q == ST_ROTATE) && int_load;
 
   assign fm.retry_pop = drop_retry || take_retry;
@@ -639,7 +645,7 @@ module cist_sequencer
           if (image_good_q) begin
             state_q <= ST_READY;
           end else begin
-            irq_q[IRQ_IMAGE_BAD] <= 1'b1;
+            irq_q[IRQ_IMAGE_BAD] <= !abandoned_q;
             state_q              <= close_req_q ? ST_CLOSE_CMD : ST_SELECT;
           end
         end

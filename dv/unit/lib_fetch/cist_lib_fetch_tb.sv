@@ -447,6 +447,7 @@ module cist_lib_fetch_tb;
     mgr_rst_n         = 1'b0;
     fetch.start_valid = 1'b0;
     fetch.from_wrapper = 1'b0;
+    fetch.abandon     = 1'b0;
     fetch.desc        = '0;
 
     // Reference CRC

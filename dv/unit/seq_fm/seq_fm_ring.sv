@@ -377,7 +377,7 @@ module seq_fm_ring
       end
       if (fetch_mon.done_valid) begin
         done_seen = 1;
-        done_good = (fetch_mon.done_status == DESC_GOOD);
+        done_good = (fetch_mon.done_status == DESC_GOOD) && !fetch_mon.done_abandoned;
       end
       if (img_open && done_seen && (end_due < 0)) begin
         end_due = cycle + 2;
