@@ -11,11 +11,15 @@ VL_UNIT = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -
 
 UNIT_TESTS += unit-seq-fm unit-seq-fm-vl
 
+# tb_seq_close runs the sequencer with the real library fetch on wrapper images
 unit-seq-fm:
-	@$(CHECK) $@ bash -c 'for s in 1 2 3; do $(SIM_RUN) -f dv/unit/seq_fm/seq_fm.f $(SIM_TOP) tb_seq_fm $(SIM_SEED) $$s || exit 1; done'
+	@$(CHECK) $@ bash -c 'for s in 1 2 3; do for top in tb_seq_fm tb_seq_close; do \
+	  $(SIM_RUN) -f dv/unit/seq_fm/seq_fm.f $(SIM_TOP) $$top $(SIM_SEED) $$s || exit 1; done; done'
 
 unit-seq-fm-vl:
-	@$(CHECK) $@ bash -c 'mkdir -p build/vl/seq_fm && $(VL_UNIT) -f dv/unit/seq_fm/seq_fm.f --top-module tb_seq_fm -Mdir build/vl/seq_fm -o tb -j 4 && build/vl/seq_fm/tb +verilator+seed+1'
+	@$(CHECK) $@ bash -c 'for top in tb_seq_fm tb_seq_close; do mkdir -p build/vl/$$top && \
+	  $(VL_UNIT) -f dv/unit/seq_fm/seq_fm.f --top-module $$top -Mdir build/vl/$$top -o tb -j 4 && \
+	  build/vl/$$top/tb +verilator+seed+1 || exit 1; done'
 
 
 

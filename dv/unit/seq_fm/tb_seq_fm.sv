@@ -1127,6 +1127,80 @@ module tb_seq_fm;
   endtask
 
   // ==========================================================================
+  // Phase 13: close while a retried image is awaited
+  // ==========================================================================
+
+  task automatic phase_abandon();
+    int waited;
+    int n0;
+    $display("[%0d] phase abandon", cycle);
+    reset_all();
+    u_regs.set_desc(SN_A, 1, DESC_NEW, 64);
+    u_regs.set_desc(SN_X, 1, DESC_GOOD, 64);
+    u_fetch.hold_plan[SN_X] = 1;
+    set_rotation('{SN_A});
+    u_ring.run_enable   = 0;
+    ctl_link.window_len = 2000;
+    ctl_link.test_en    = 1'b1;
+    u_regs.pulse_open();
+
+    // Queue a retry once both buffers hold A, so that it is the next image
+    waited = 0;
+    while (((u_fetch.start_order.size() < 2) || u_ring.img_open || u_fetch.busy) && (waited < 20000)) begin
+      @(posedge clk);
+      waited++;
+    end
+    n0 = u_fetch.start_order.size();
+    u_ring.inject(make_verdict(2, SN_X, expected_tag(), CLASS_FIRST));
+    waited = 0;
+    while ((u_fetch.start_order.size() == n0) && (waited < 20000)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (u_fetch.start_order.size() == n0) begin
+      fail("abandon: the retry was never fetched");
+    end else begin
+      expect_eq("abandon: fetch after the injection", u_fetch.start_order[n0], SN_X);
+    end
+    wait_cycles(300);
+    expect_eq("abandon: fetch waiting", u_fetch.busy, 1);
+    expect_eq("abandon: open while waiting", ctl_link.epoch_is_open, 1);
+
+    u_regs.clear_irqs();
+    u_regs.pulse_close();
+    wait_closes(1, 3000, "abandon");
+    expect_eq("abandon: fetches abandoned", u_fetch.abandons, 1);
+    expect_eq("abandon: IMAGE_BAD", u_regs.irq_count[IRQ_IMAGE_BAD], 0);
+    expect_eq("abandon: RETRY_DROP", u_regs.irq_count[IRQ_RETRY_DROP], 0);
+    expect_eq("abandon: status writes X", u_regs.status_writes[SN_X], 0);
+    expect_eq("abandon: status X", u_regs.desc_mem[SN_X].status, DESC_GOOD);
+    expect_eq("abandon: retry kept", fm_link.retry_valid, 1);
+    expect_eq("abandon: retry snippet", fm_link.retry_snippet, SN_X);
+    expect_eq("abandon: epoch open", ctl_link.epoch_is_open, 0);
+    check_map(1, "abandon");
+
+    // The next epoch starts with the kept retry
+    u_fetch.hold_plan[SN_X] = 0;
+    n0 = u_fetch.start_order.size();
+    u_regs.pulse_open();
+    waited = 0;
+    while (((u_fetch.start_order.size() == n0) || fm_link.retry_valid) && (waited < 20000)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (u_fetch.start_order.size() == n0) begin
+      fail("abandon: nothing fetched in the next epoch");
+    end else begin
+      expect_eq("abandon: first fetch of the next epoch", u_fetch.start_order[n0], SN_X);
+    end
+    expect_eq("abandon: retry taken", fm_link.retry_valid, 0);
+    expect_eq("abandon: retries dropped", retry_dropped, 0);
+    ctl_link.test_en = 1'b0;
+    wait_closes(2, 5000, "abandon next");
+    expect_eq("abandon: IMAGE_BAD in the next epoch", u_regs.irq_count[IRQ_IMAGE_BAD], 0);
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -1153,6 +1227,7 @@ module tb_seq_fm;
     if (only inside {"all", "first"}) phase_first();
     if (only inside {"all", "reset"}) phase_reset();
     if (only inside {"all", "retry_full"}) phase_retry_full();
+    if (only inside {"all", "abandon"}) phase_abandon();
 
     if (errors == 0) begin
       $display("PASS seq_fm");
