@@ -335,6 +335,7 @@ fetch is listed below.
    illegal descriptor                      BAD_DESC       ends bad, never run, no AXI traffic
    wrapper image cut by a reset            AXI_ERR        ends bad, never run
    wrapper image with a CRC mismatch       CRC_ERR        ends bad, never run
+   wrapper image abandoned by a close      unchanged      ends bad, never run
    ======================================  =============  ===================================
 
 With CTRL.IMG_SRC set the library fetch takes the image words from the
@@ -344,7 +345,8 @@ still be legal.
 
 After a read error the remaining beats of issued bursts are accepted and
 dropped and no further burst is issued. An image that ends bad is never
-blamed on a core, and ``IRQ_STATUS.IMAGE_BAD`` is set.
+blamed on a core, and ``IRQ_STATUS.IMAGE_BAD`` is set unless the image was
+abandoned by a close (section 9.1).
 
 6 Dispatcher handshake and ownership
 ====================================
@@ -650,6 +652,12 @@ Closing broadcasts the close command, so no new run starts, waits until no
 core is bound and every verdict has reached the fault manager, and then swaps
 the pass bitmaps. EPOCH_DONE or EPOCH_MISSED is set for the first two cases.
 
+A close never waits for the tester. It abandons a library fetch that waits
+for wrapper words, before or after the image's ``sof`` (section 12.5). The
+abandoned image ends bad at every cluster and is never run. Its descriptor
+keeps the status it had, IMAGE_BAD is not set, and a retry of its snippet
+stays queued.
+
 9.2 Windows
 -----------
 
@@ -940,6 +948,14 @@ another descriptor fails the CRC check and marks the awaited descriptor
 CRC_ERR. A tester that cannot predict the picks uses a one-entry rotation
 table and pushes its image again after each one taken, until the epoch
 closes.
+
+An epoch close abandons a fetch that waits for wrapper words (section 9.1).
+Within three ``clk_i`` cycles of the close the fetch stops taking tokens. The
+image ends bad with the words already taken, and the descriptor status is left
+as it was. Tokens that the tester pushes after the close stay in the crossing
+for the next fetch, which drops the rest of the abandoned image before its
+``sof``. The next epoch's image is therefore pushed once the close has
+completed.
 
 12.6 Resets and the crossing
 ----------------------------
