@@ -101,7 +101,7 @@ Everything runs from the repository root.
 | `make gate-smoke` | `t_smoke` and `t_wrapper_flow` on the one-cluster netlists from a random start state |
 | `make gate-xreset` | the one-cluster netlist started from X, with every control output checked after reset |
 | `make test-full` | the top-level tests of `dv/tb/tb.mk` at 16 clusters |
-| `make abort-full`, `make jobloss`, `make coverage-target`, `make stretch`, `make delivery`, `make campaign` | the full-size measurements below |
+| `make abort-full`, `make jobloss`, `make coverage-target`, `make stretch`, `make delivery`, `make cmd-latency`, `make campaign` | the full-size measurements below |
 | `make images` | snippets, commit logs, golden signatures and images |
 | `bash .ci/run` | what CI runs, ending with `N passed, N failed` (230 passed, 0 failed and no known issue in a fresh clone with an empty HOME, in about 25 minutes on 8 cores) |
 
@@ -133,6 +133,7 @@ beside it, on the fixed seeds of the tests. Full-size runs use 16 clusters
 | Stochastic model prediction of the 99% point | | 1.443 M cycles (Monte Carlo, 20 runs with queued jobs), 1.256 M (analytic chain, exponential busy periods) | `make coverage-target` |
 | Run-time stretch under bank contention | | 1.006 overall, 1.016 worst snippet | `make stretch` |
 | 4 KiB image, first R beat to last cluster claiming | about 530 cycles | 545 cycles | `make delivery` |
+| QUAR_SET and QUAR_CLR write to `disp_eligible_o`, idle ring, during a 4 KiB image and back to back | 24 cycles | 21 cycles (cluster 15) for both at 16 clusters, 7 at one cluster | `make cmd-latency` |
 | Clock, full size, slow corner, before layout | 333 MHz (3000 ps) | worst slack +268 ps on clk and +6,478 ps on wrck at ideal clocks, layout estimate met with 1 ps to spare | `make synth` |
 | Clock of every unit after layout, WC and BC corners | 3000 ps on clk, 10,000 ps on wrck | no negative setup or hold slack, with every link between two units given one period (table under Layout) | `make pnr` |
 | Area, full size | | 919,193 cells, 192,425 flops, 133 macros, 250,759 um2 | `make synth` |
@@ -256,7 +257,7 @@ of the release RTL.
 | Check | Result | Make target |
 |---|---|---|
 | Unit tests of register file, sequencer with fault manager, library fetch, ring head, cluster tester, core slice and wrapper | pass | `make test` |
-| Top-level tests at one cluster (smoke, pass-through, AXI latency, image errors, resets, aborts, rotation, the grant in the rotate cycle, epochs, faults, wrapper, targets) | pass | `make test` |
+| Top-level tests at one cluster (smoke, pass-through, AXI latency, image errors, resets, aborts, rotation, the grant in the rotate cycle, epochs, faults, wrapper, targets, quarantine command latency) | pass | `make test` |
 | Top-level tests of `dv/tb/tb.mk` at 16 clusters (smoke, pass-through, AXI latency, image errors, first cycle after reset, image delivery, aborts, faults) | 8 of 8 pass. `t_passthru` waits for its epoch up to 19.3 M cycles, the coverage model's 99.9th percentile of the time to the last pair (`make stoch-passthru`) plus 10%, and its epoch closed complete after 3,810,720 cycles with all 384 pairs passed | `make test-full` |
 | Fault campaign at 16 clusters: 16 permanent faults (4 of each kind) under 70% load | all 16 quarantined in their first epoch, none in the fault-free run | `make campaign` |
 | Formal proofs (ownership, abort bound, slot accounting, FIFOs, exactly-once recording, wrapper crossing) | 30 of 30 pass (19 proofs, cover and reach checks, 10 simulation runs of the same properties). The token order through the wrapper crossing is proved by k-induction with invariants on its pointers and handshake. The search that reaches the fault manager's recording path runs on a 16-entry library, whose pass map clears take 16 cycles instead of 256, and breaks its assertion at step 37 | `make formal` |
