@@ -41,7 +41,7 @@ help:
 	@echo "               one-cluster netlist: top-level tests, outputs known after reset"
 	@echo "make gate-lbist-smoke, gate-lbist-xreset"
 	@echo "               logic BIST netlist: top-level tests, outputs known after reset"
-	@echo "make mutant-eqv-m39, -m62, -m45  logic BIST mutants proved equal"
+	@echo "make mutant-eqv-m39, -m62  logic BIST mutants proved equal"
 	@echo "make model     Murphi models of the claim protocol, buffer handoff and partition handshake"
 	@echo "make ci        lint, test, elab, mutants, coverage and formal, with a summary"
 

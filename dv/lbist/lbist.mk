@@ -53,18 +53,6 @@ MUTANT_TESTS += unit-lbist-own lbist-top
 # Mutant equivalence
 # ============================================================================
 
-# Register file rows against the RTL under the APB4 requester rules. m45 must
-# be proved equal. m46 passes only when the miter shows it different, which
-# shows that the miter can fail.
-mutant-eqv-m45:
-	@$(CHECK) $@ scripts/mutants/eqv_lbist.sh m45 pdr
-
-mutant-eqv-m46:
-	@$(CHECK) $@ bash -c 'scripts/mutants/eqv_lbist.sh m46 pdr; test $$? -eq 2 \
-	  && grep -q "failed assertion" build/mutants/m46-eqv/pdr/logfile.txt'
-
-.PHONY: mutant-eqv-m45 mutant-eqv-m46
-
 # Clock controller and stream port rows in the whole subsystem against the
 # RTL, under the APB4 requester rules with every other input free, both
 # resets included, at the default and the smallest size. m39 and m62 must be

@@ -2,12 +2,10 @@
 # ============================================================================
 # eqv_lbist.sh : logic BIST mutant against the RTL
 # ============================================================================
-# Usage: eqv_lbist.sh ID TASK. Register file rows run a task of
-# dv/mutants/cist_lbist_regfile_eqv.sby (pdr or bmc) on the unit alone.
-# Clock controller and stream port rows run a task of
-# dv/mutants/cist_lbist_top_eqv.sby (pdr, pdr_small or bmc) on the whole
-# subsystem, because the outputs of those units differ right after reset
-# and only the ports show whether that is ever seen.
+# Usage: eqv_lbist.sh ID TASK. Clock controller and stream port rows run a
+# task of dv/mutants/cist_lbist_top_eqv.sby (pdr, pdr_small or bmc) on the
+# whole subsystem, because the outputs of those units differ right after
+# reset and only the ports show whether that is ever seen.
 set -eu
 cd "$(dirname "$0")/../.."
 
@@ -20,27 +18,12 @@ rm -rf "$work/src"
 mkdir -p "$work/src"
 
 # ----------------------------------------------------------------------------
-# Register file rows
-# ----------------------------------------------------------------------------
-if [ "$file" = rtl/lbist/cist_lbist_regfile.sv ]; then
-  # Mutant copy under its own module name, so both copies elaborate together
-  copy=$work/src/cist_lbist_regfile_mutant.sv
-  cp "$file" "$copy"
-  applied=$(scripts/mutants/run.sh apply "$id" "$copy")
-  sed -E -i 's/\bcist_lbist_regfile\b/cist_lbist_regfile_mutant/' "$copy"
-  echo "$id applied on $file:$applied"
-
-  EQV_MUTANT=$work/src sby -f -d "$work/$task" dv/mutants/cist_lbist_regfile_eqv.sby "$task"
-  exit
-fi
-
-# ----------------------------------------------------------------------------
 # Clock controller and stream port rows
 # ----------------------------------------------------------------------------
 case $file in
   rtl/lbist/cist_lbist_occ.sv | rtl/lbist/cist_lbist_stream.sv) ;;
   *)
-    echo "$id: not a row of the logic BIST register file, clock controller or stream port"
+    echo "$id: not a row of the logic BIST clock controller or stream port"
     exit 1
     ;;
 esac

@@ -90,7 +90,7 @@ Everything runs from the repository root.
 | `make test-vl` | the one-cluster top-level tests in Verilator |
 | `make coverage` | line, branch and cover-point coverage of both blocks in Verilator, each block judged on its own |
 | `make formal` | formal proofs of both blocks and the same properties in simulation |
-| `make mutants` | the 66 deliberate test bugs of `dv/mutants/mutants.tsv`, 36 in the manager and 30 in the subsystem |
+| `make mutants` | the 67 deliberate test bugs of `dv/mutants/mutants.tsv`, 36 in the manager and 31 in the subsystem |
 | `make mutant-eqv-m34`, `-m35`, `-m36` | the wrapper mutants against the RTL on free clocks |
 | `make model` | Murphi models of the claim protocol, the buffer handoff and the subsystem's partition handshake (outside CI, needs Debian's `rumur`) |
 | `make synth` | full-size synthesis and timing at the ASAP7 slow corner |
@@ -380,7 +380,7 @@ both. Its own targets are listed below.
 | `make lbist-release-worst`, `make lbist-throughput` | the release and throughput figures below |
 | `make formal-lbist-own-c1d1` (also `-c4d1`, `-c4d2`, `-cover`) | ownership, handshake and release bound proofs of the partition domain |
 | `make formal-lbist-stream-order` (also `-reserve`, `-flush`, `-quiet`, `-cover`) | stream port proofs |
-| `make mutant-eqv-m39`, `-m62`, `-m45` | the three surviving mutants proved equal to the RTL (`-m40`, `-m63` and `-m46` show that the miters can fail) |
+| `make mutant-eqv-m39`, `-m62` | the two surviving mutants proved equal to the RTL (`-m40` and `-m63` show that the miter can fail) |
 | `make model-cist_lbist_own` | Murphi model of the handshake and release (part of `make model`) |
 | `make synth-lbist` | synthesis and timing at the default size, ASAP7 slow corner |
 | `make pnr-lbist` | synthesis, layout and sign-off table of the whole subsystem at its default size |
@@ -478,7 +478,7 @@ fixed seeds with the bound checkers on.
 | Formal proofs at small sizes: exclusive ownership, handshake and release within 48 cycles at every settle time and reset width (16 chains, one and four channels, one and two domains), and the stream port's beat order, reservation, flush and quiet ports (two channels, the output FIFO at its depth of six) | 7 proofs and 2 cover checks pass, every proof unbounded (k-induction) | `make formal` |
 | The same properties as concurrent assertions in the simulator | pass on `t_lbist_abort`, `t_lbist_release`, `t_lbist_resets`, `t_cmp_abort` and `t_cmp_reset` (ownership, two also in Verilator) and on `t_cmp_stalls`, `t_cmp_abort`, `t_cmp_reset` and `t_cmp_throughput` (stream) | `make formal` |
 | Murphi model of the handshake and release | pass, and each of three switched-off rules gives its counterexample | `make model` |
-| Mutants of the subsystem (30 deliberate test bugs, m37 to m50, m52, m54 to m57, m59, m60 and m62 to m70) | 27 killed, m39, m45 and m62 proved equivalent, none waived | `make mutants`, `make mutant-eqv-m39`, `-m45`, `-m62` |
+| Mutants of the subsystem (31 deliberate test bugs, m37 to m44, m46 to m50, m52, m54 to m57, m59, m60 and m62 to m72) | 29 killed, m39 and m62 proved equivalent, none waived | `make mutants`, `make mutant-eqv-m39`, `-m62` |
 | Equivalence of the routed netlist with its RTL, the clock gate cell compared at its pins | equivalent | `make pnr-eqv-lbist` in `make pnr` |
 | `t_lbist_signature`, `t_cmp_stalls` and `t_cmp_cube` on the routed netlist, cell flip-flops at random start values, both port checkers bound | pass (4,878, 629 and 260 checks) | `make gate-lbist-smoke` in `make pnr` |
 | Routed netlist started from X, every control output checked in both halves of each cycle after reset through idle, register accesses, an LBIST, a compression and a bypass run | pass, every output known (165,388 checks) | `make gate-lbist-xreset` in `make pnr` |
