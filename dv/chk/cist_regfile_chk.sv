@@ -64,8 +64,9 @@ module cist_regfile_chk
   logic [            2:0] cmd_pulses;
   logic                   cmd_pulse;
 
-  assign host_request = {host_paddr, host_pwrite, host_pwdata};
-  assign wrap_request = {wrap_paddr, wrap_pwrite, wrap_pwdata};
+  // PWDATA is held only in a write
+  assign host_request = {host_paddr, host_pwrite, host_pwrite ? host_pwdata : 32'h0};
+  assign wrap_request = {wrap_paddr, wrap_pwrite, wrap_pwrite ? wrap_pwdata : 32'h0};
   assign pass_select  = {pass_prev, pass_snippet};
   assign host_waiting = host_psel && !host_pready;
   assign wrap_waiting = wrap_psel && !wrap_pready;

@@ -224,8 +224,10 @@ module cist_wrapper_chk
   a_apb_access_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       psel && penable && !pready |=> psel && penable && $stable(
-      {pwrite, paddr, pwdata}
-  ))
+      {pwrite, paddr}
+  ) && (!pwrite || $stable(
+      pwdata
+  )))
   else begin
     failures++;
     $error("%m: transfer changed or withdrawn before PREADY");

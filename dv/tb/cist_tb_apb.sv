@@ -60,6 +60,8 @@ module cist_tb_apb
     pprot_o   = '0;
   end
 
+  // PWDATA means nothing in a read, so every cycle of one drives a new random
+  // value on it.
   function automatic bit start_next();
     request_t request;
     if (requests.size() == 0 || requests[0].start > cycle) return 0;
@@ -68,7 +70,7 @@ module cist_tb_apb
     penable_o <= 1'b0;
     pwrite_o  <= request.write;
     paddr_o   <= request.addr;
-    pwdata_o  <= request.write ? request.wdata : 32'h0;
+    pwdata_o  <= request.write ? request.wdata : $urandom();
     pstrb_o   <= request.write ? request.strb : 4'h0;
     pprot_o   <= 3'(issued);
     phase = PHASE_SETUP;
@@ -81,6 +83,7 @@ module cist_tb_apb
 
       PHASE_SETUP: begin
         penable_o <= 1'b1;
+        if (!pwrite_o) pwdata_o <= $urandom();
         phase = PHASE_ACCESS;
         waits = 0;
       end
@@ -102,6 +105,7 @@ module cist_tb_apb
           end
         end else begin
           waits++;
+          if (!pwrite_o) pwdata_o <= $urandom();
         end
       end
     endcase
