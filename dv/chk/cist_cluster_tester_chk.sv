@@ -69,12 +69,14 @@ module cist_cluster_tester_chk
   logic       [RD_PORTS-1:0]                buf_prev;
   logic       [RD_PORTS-1:0][ROW_IDX_W-1:0] row_prev;
 
+  // A request seen in a reset cycle is cleared by that reset, so it is not
+  // carried into the hold check.
   always_ff @(posedge clk_i) begin
     was_live           <= rst_ni;
     ring_in_prev       <= ring_in_flit;
     ring_out_prev_kind <= ring_out_flit.kind;
     gnt_prev           <= port_gnt;
-    waiting_prev       <= port_req & ~port_gnt;
+    waiting_prev       <= rst_ni ? port_req & ~port_gnt : '0;
     buf_prev           <= port_buf;
     row_prev           <= port_row;
   end
@@ -93,7 +95,7 @@ module cist_cluster_tester_chk
 
   a_slot1_follows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    send_sig |=> ring_in_flit.kind == FLIT_SLOT1)
+    rst_ni && send_sig |=> ring_in_flit.kind == FLIT_SLOT1)
   else $error("VSIG inserted but no SLOT1 follows its SLOT0");
 
   a_meta_after_sig :
@@ -193,7 +195,7 @@ module cist_cluster_tester_chk
 
     a_ack :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      result_valid[j] |-> ##[1:2] result_ack[j])
+      rst_ni && result_valid[j] |-> ##[1:2] result_ack[j])
     else $error("result of slot %0d not acknowledged", j);
 
     a_want_quarantine :
@@ -248,11 +250,11 @@ module cist_cluster_tester_chk
 
     a_gnt_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      port_req[p] && !port_gnt[p] |-> ##[1:RD_PORTS-1] port_gnt[p])
+      rst_ni && port_req[p] && !port_gnt[p] |-> ##[1:RD_PORTS-1] port_gnt[p])
     else $error("port %0d waited more than %0d cycles", p, RD_PORTS);
 
     a_rvalid_after_gnt :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) port_gnt[p] |=> port_rvalid[p])
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && port_gnt[p] |=> port_rvalid[p])
     else $error("port %0d read data late", p);
 
     a_rvalid_only :

@@ -80,6 +80,19 @@ module cist_core_iso_chk
 );
 
   // ==========================================================================
+  // Reset history
+  // ==========================================================================
+
+  // An attempt on the edge that ends a one-cycle reset is not disabled, so
+  // the sampled reset is part of the antecedent, and checks that look one
+  // edge back also need that edge out of reset.
+  logic was_live;
+
+  always_ff @(posedge clk_i) begin
+    was_live <= sys_rst_ni;
+  end
+
+  // ==========================================================================
   // Network requests
   // ==========================================================================
 
@@ -198,7 +211,7 @@ module cist_core_iso_chk
   else $error("grant raised without a request");
 
   a_env_grant_held :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) $fell(
+  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) sys_rst_ni && was_live && $fell(
       claim_gnt_i
   ) |-> !$past(
       claim_req_o
@@ -220,7 +233,7 @@ module cist_core_iso_chk
   else $error("request raised while granted or in a manager reset");
 
   a_req_fall :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) $fell(
+  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) sys_rst_ni && was_live && $fell(
       claim_req_o
   ) |-> $past(
       claim_gnt_i
@@ -235,7 +248,7 @@ module cist_core_iso_chk
   else $error("core in pass-through while the tester owns it");
 
   a_leave_reset :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) $rose(
+  assert property (@(posedge clk_i) disable iff (!sys_rst_ni) sys_rst_ni && was_live && $rose(
       core_rst_no
   ) && !core_test_boot_o |-> !$past(
       claim_gnt_i
@@ -244,18 +257,18 @@ module cist_core_iso_chk
 
   a_run_owned :
   assert property (@(posedge clk_i) disable iff (!sys_rst_ni)
-    core_rst_no && core_test_boot_o |-> claim_gnt_i && claim_req_o)
+    sys_rst_ni && core_rst_no && core_test_boot_o |-> claim_gnt_i && claim_req_o)
   else $error("test boot outside a claim");
 
   a_bind_grant :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bind_o |-> claim_gnt_i && !$past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && bind_o |-> claim_gnt_i && !$past(
       claim_gnt_i
   ) && claim_req_o)
   else $error("bind outside the grant cycle");
 
   a_result_claimed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    result_valid_o |-> claim_req_o && claim_gnt_i && !unbind_o)
+    rst_ni && result_valid_o |-> claim_req_o && claim_gnt_i && !unbind_o)
   else $error("verdict outside a claim");
 
   // ==========================================================================

@@ -54,16 +54,25 @@ module cist_fault_mgr_chk
 
   default disable iff (!rst_ni);
 
+  // An attempt on the edge that ends a one-cycle reset is not disabled, so
+  // the sampled reset is part of the antecedent, and checks that look one
+  // edge back also need that edge out of reset.
+  logic was_live;
+
+  always_ff @(posedge clk_i) begin
+    was_live <= rst_ni;
+  end
+
   // ==========================================================================
   // Handshakes
   // ==========================================================================
 
   a_verdict_hold :
-  assert property (verdict_valid && !verdict_ready |=> verdict_valid && $stable(verdict))
+  assert property (rst_ni && verdict_valid && !verdict_ready |=> verdict_valid && $stable(verdict))
   else $error("verdict withdrawn or changed before ready");
 
   a_need_hold :
-  assert property (need_req && !need_gnt |=> need_req && $stable(need_snippet))
+  assert property (rst_ni && need_req && !need_gnt |=> need_req && $stable(need_snippet))
   else $error("need read withdrawn before grant");
 
   a_need_gnt :
@@ -71,7 +80,7 @@ module cist_fault_mgr_chk
   else $error("need grant without request");
 
   a_need_rvalid :
-  assert property (need_gnt |=> need_rvalid)
+  assert property (rst_ni && need_gnt |=> need_rvalid)
   else $error("need data not returned the cycle after grant");
 
   a_need_rvalid_only :
@@ -83,7 +92,7 @@ module cist_fault_mgr_chk
   else $error("pass grant without request");
 
   a_pass_rvalid :
-  assert property (pass_gnt |=> pass_rvalid)
+  assert property (rst_ni && pass_gnt |=> pass_rvalid)
   else $error("pass data not returned the cycle after grant");
 
   a_retry_pop :
@@ -103,7 +112,7 @@ module cist_fault_mgr_chk
   else $error("epoch opened while one is open");
 
   a_open_clear :
-  assert property (epoch_open |=> !open_done [* LIB_ENTRIES])
+  assert property (rst_ni && epoch_open |=> !open_done [* LIB_ENTRIES])
   else $error("open finished before the whole map was cleared");
 
   a_clear_hold :
@@ -135,7 +144,7 @@ module cist_fault_mgr_chk
   else $error("map row rewritten for a bit already set");
 
   a_stall :
-  assert property (upd_read |=> !upd_read)
+  assert property (rst_ni && upd_read |=> !upd_read)
   else $error("back-to-back row updates without a stall");
 
   // ==========================================================================
@@ -151,11 +160,11 @@ module cist_fault_mgr_chk
   else $error("log count above its depth");
 
   a_overflow :
-  assert property (##1 log_overflow >= $past(log_overflow))
+  assert property (rst_ni && was_live |-> log_overflow >= $past(log_overflow))
   else $error("overflow count went down");
 
   a_drop_irq :
-  assert property (retry_pop && retry_drop |=> irq_set[IRQ_RETRY_DROP])
+  assert property (rst_ni && retry_pop && retry_drop |=> irq_set[IRQ_RETRY_DROP])
   else $error("dropped retry without RETRY_DROP");
 
   // ==========================================================================

@@ -59,7 +59,7 @@ module cist_lib_fetch_chk
   // Held across a manager reset, so only the chip reset disables it
   a_ar_hold :
   assert property (@(posedge clk_i) disable iff (!sys_rst_ni)
-    ar_valid && !ar_ready |=> ar_valid && $stable(
+    sys_rst_ni && ar_valid && !ar_ready |=> ar_valid && $stable(
       ar_addr
   ) && $stable(
       ar_len
@@ -123,7 +123,7 @@ module cist_lib_fetch_chk
 
   a_img_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    img_valid && !img_ready |=> img_valid && $stable(
+    rst_ni && img_valid && !img_ready |=> img_valid && $stable(
       img_last
   ) && $stable(
       img_good

@@ -63,6 +63,7 @@ module cist_regfile_chk
   logic                   desc_read;
   logic [            2:0] cmd_pulses;
   logic                   cmd_pulse;
+  logic                   was_live;
 
   // PWDATA is held only in a write
   assign host_request = {host_paddr, host_pwrite, host_pwrite ? host_pwdata : 32'h0};
@@ -74,8 +75,11 @@ module cist_regfile_chk
   assign cmd_pulses   = {quar_set, quar_clr, suspect_clr};
   assign cmd_pulse    = |cmd_pulses;
 
-  // Previous-cycle copies for the stability checks
+  // Previous-cycle copies for the stability checks. An attempt on the edge
+  // that ends a one-cycle reset is not disabled, so the sampled reset is part
+  // of the antecedent, and checks that look one edge back also need was_live.
   always_ff @(posedge clk_i) begin
+    was_live       <= rst_ni;
     host_request_q <= host_request;
     wrap_request_q <= wrap_request;
     pass_select_q  <= pass_select;
@@ -115,7 +119,7 @@ module cist_regfile_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) host_waiting |=> host_held);
 
   a_wrap_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wrap_waiting |=> wrap_held);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && wrap_waiting |=> wrap_held);
 
   // ==========================================================================
   // Descriptor port
@@ -127,39 +131,45 @@ module cist_regfile_chk
   // An APB write-back holds the sequencer off for one cycle at most
   a_desc_gnt_delay :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    desc_req && !desc_gnt |=> desc_gnt || !desc_req)
+    rst_ni && desc_req && !desc_gnt |=> desc_gnt || !desc_req)
   else $error("%m: descriptor request waited more than one cycle");
 
   a_desc_rvalid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_read |=> desc_rvalid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && desc_read |=> desc_rvalid);
 
   a_desc_rvalid_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 desc_rvalid |-> $past(desc_read));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && was_live && desc_rvalid |-> $past(
+      desc_read
+  ));
 
   // ==========================================================================
   // Pulses
   // ==========================================================================
 
   a_epoch_open_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) epoch_open |=> !epoch_open);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && epoch_open |=> !epoch_open);
 
   a_epoch_close_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) epoch_close |=> !epoch_close);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && epoch_close |=> !epoch_close);
 
   a_log_pop_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) log_pop |=> !log_pop);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && log_pop |=> !log_pop);
 
   a_log_pop_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 log_pop |-> $past(log_head_valid));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && was_live && log_pop |-> $past(
+      log_head_valid
+  ));
 
   a_cmd_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(cmd_pulses));
 
   a_cmd_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_pulse |=> !cmd_pulse);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && cmd_pulse |=> !cmd_pulse);
 
   a_cmd_not_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 cmd_pulse |-> !$past(cmd_busy))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && was_live && cmd_pulse |-> !$past(
+      cmd_busy
+  ))
   else $error("%m: command pulse while the sequencer was busy");
 
   // ==========================================================================
@@ -167,7 +177,7 @@ module cist_regfile_chk
   // ==========================================================================
 
   a_pass_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_req && !pass_gnt |=> pass_held);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && pass_req && !pass_gnt |=> pass_held);
 
 endmodule
 

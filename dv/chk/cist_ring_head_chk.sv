@@ -51,7 +51,7 @@ module cist_ring_head_chk
 
   a_vsig_then_vmeta :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    flit_in.kind == FLIT_VSIG |=> flit_in.kind == FLIT_VMETA)
+    rst_ni && flit_in.kind == FLIT_VSIG |=> flit_in.kind == FLIT_VMETA)
   else $error("VSIG not followed by VMETA");
 
   // ==========================================================================
@@ -60,7 +60,7 @@ module cist_ring_head_chk
 
   a_slot_pair :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    flit_out.kind == FLIT_SLOT0 |=> flit_out.kind == FLIT_SLOT1)
+    rst_ni && flit_out.kind == FLIT_SLOT0 |=> flit_out.kind == FLIT_SLOT1)
   else $error("SLOT0 not followed by SLOT1");
 
   a_slot1_alone :
@@ -71,25 +71,25 @@ module cist_ring_head_chk
 
   a_cmd_launch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cmd_valid && cmd_ready |=> (flit_out.kind == FLIT_CMD) && (flit_out.data == $past(
+    rst_ni && cmd_valid && cmd_ready |=> (flit_out.kind == FLIT_CMD) && (flit_out.data == $past(
       cmd
   )))
   else $error("accepted command not launched");
 
   a_start_launch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    img_ctl_valid && img_ctl_ready |=> flit_out.kind == FLIT_IMG_START)
+    rst_ni && img_ctl_valid && img_ctl_ready |=> flit_out.kind == FLIT_IMG_START)
   else $error("accepted image not started");
 
   a_need_next :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    flit_out.kind == FLIT_IMG_START |=> (flit_out.kind == FLIT_IMG_NEED)
+    rst_ni && flit_out.kind == FLIT_IMG_START |=> (flit_out.kind == FLIT_IMG_NEED)
                                         || (flit_out.kind == FLIT_CMD))
   else $error("IMG_START not followed by IMG_NEED");
 
   a_end_launch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    img_end_sent |=> flit_out.kind == FLIT_IMG_END)
+    rst_ni && img_end_sent |=> flit_out.kind == FLIT_IMG_END)
   else $error("IMG_END not launched");
 
   a_end_token :
@@ -120,7 +120,7 @@ module cist_ring_head_chk
 
   a_verdict_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    verdict_valid && !verdict_ready |=> verdict_valid && $stable(
+    rst_ni && verdict_valid && !verdict_ready |=> verdict_valid && $stable(
       verdict
   ))
   else $error("verdict withdrawn or changed before ready");

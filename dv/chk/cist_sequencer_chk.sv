@@ -68,19 +68,23 @@ module cist_sequencer_chk
   // ==========================================================================
 
   a_fetch_hold :
-  assert property (fetch_valid && !fetch_ready |=> fetch_valid && $stable(fetch_desc))
+  assert property (rst_ni && fetch_valid && !fetch_ready |=> fetch_valid && $stable(fetch_desc))
   else $error("fetch start withdrawn or changed");
 
   a_img_hold :
-  assert property (img_valid && !img_ready |=> img_valid && $stable(img_start) && $stable(img_need))
+  assert property (rst_ni && img_valid && !img_ready |=> img_valid && $stable(
+      img_start
+  ) && $stable(
+      img_need
+  ))
   else $error("image start withdrawn or changed");
 
   a_cmd_hold :
-  assert property (cmd_valid && !cmd_ready |=> cmd_valid && $stable(cmd))
+  assert property (rst_ni && cmd_valid && !cmd_ready |=> cmd_valid && $stable(cmd))
   else $error("command withdrawn or changed");
 
   a_desc_hold :
-  assert property (desc_req && !desc_gnt |=> desc_req && $stable(
+  assert property (rst_ni && desc_req && !desc_gnt |=> desc_req && $stable(
       desc_index
   ) && $stable(
       desc_write
@@ -90,7 +94,7 @@ module cist_sequencer_chk
   else $error("descriptor access withdrawn or changed");
 
   a_need_hold :
-  assert property (need_req && !need_gnt |=> need_req && $stable(need_snippet))
+  assert property (rst_ni && need_req && !need_gnt |=> need_req && $stable(need_snippet))
   else $error("need read withdrawn or changed");
 
   a_desc_write :
@@ -118,7 +122,7 @@ module cist_sequencer_chk
   else $error("epoch tag did not advance by one at open");
 
   a_open_pulse :
-  assert property (fm_open |=> !fm_open)
+  assert property (rst_ni && fm_open |=> !fm_open)
   else $error("open pulse longer than a cycle");
 
   a_close_idle :

@@ -57,7 +57,25 @@ module cist_wrapper_chk
 );
 
   // Failed assertions, for the testbench summary
-  int failures = 0;
+  int   failures = 0;
+
+  // ==========================================================================
+  // Reset history
+  // ==========================================================================
+
+  // An attempt on the edge that ends a one-cycle reset is not disabled, so
+  // the sampled reset is part of the antecedent, and checks that look one
+  // edge back also need that edge out of reset.
+  logic wrap_was_live;
+  logic mgr_was_live;
+
+  always_ff @(posedge wrck_i) begin
+    wrap_was_live <= wrst_ni;
+  end
+
+  always_ff @(posedge clk_i) begin
+    mgr_was_live <= rst_ni;
+  end
 
   // ==========================================================================
   // Serial port
@@ -84,7 +102,7 @@ module cist_wrapper_chk
   // ==========================================================================
 
   a_req_rise :
-  assert property (@(posedge wrck_i) disable iff (!wrst_ni) $rose(
+  assert property (@(posedge wrck_i) disable iff (!wrst_ni) wrst_ni && wrap_was_live && $rose(
       req_q
   ) |-> $past(
       !ack_at_wrap && !wrap_hold_q
@@ -95,7 +113,7 @@ module cist_wrapper_chk
   end
 
   a_req_fall :
-  assert property (@(posedge wrck_i) disable iff (!wrst_ni) $fell(
+  assert property (@(posedge wrck_i) disable iff (!wrst_ni) wrst_ni && wrap_was_live && $fell(
       req_q
   ) |-> $past(
       ack_at_wrap
@@ -108,7 +126,7 @@ module cist_wrapper_chk
   end
 
   a_req_fields_held :
-  assert property (@(posedge wrck_i) disable iff (!wrst_ni) req_q && $past(
+  assert property (@(posedge wrck_i) disable iff (!wrst_ni) wrst_ni && wrap_was_live && req_q && $past(
       req_q
   ) |-> $stable(
       {write_q, addr_q, wdata_q}
@@ -119,7 +137,7 @@ module cist_wrapper_chk
   end
 
   a_link_up_quiet :
-  assert property (@(posedge wrck_i) disable iff (!wrst_ni) $fell(
+  assert property (@(posedge wrck_i) disable iff (!wrst_ni) wrst_ni && wrap_was_live && $fell(
       wrap_hold_q
   ) |-> $past(
       !wrap_down_q && !mgr_echo_at_wrap && !mgr_down_at_wrap
@@ -137,21 +155,29 @@ module cist_wrapper_chk
   end
 
   a_ack_rise :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(ack_q) |-> $past(req_at_mgr))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && mgr_was_live && $rose(
+      ack_q
+  ) |-> $past(
+      req_at_mgr
+  ))
   else begin
     failures++;
     $error("%m: acknowledge without request");
   end
 
   a_ack_fall :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(ack_q) |-> !$past(req_at_mgr))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && mgr_was_live && $fell(
+      ack_q
+  ) |-> !$past(
+      req_at_mgr
+  ))
   else begin
     failures++;
     $error("%m: acknowledge dropped while the request is high");
   end
 
   a_result_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_q && $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && mgr_was_live && ack_q && $past(
       ack_q
   ) |-> $stable(
       {result_rdata_q, result_error_q}
@@ -166,7 +192,7 @@ module cist_wrapper_chk
   // ==========================================================================
 
   a_mgr_down_release :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && mgr_was_live && $fell(
       mgr_down_q
   ) |-> $past(
       mgr_seen_q
@@ -193,7 +219,7 @@ module cist_wrapper_chk
   end
 
   a_cut_after_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && mgr_was_live && $rose(
       cut_pending_q
   ) |-> $past(
       mgr_hold_q
@@ -215,7 +241,7 @@ module cist_wrapper_chk
   end
 
   a_apb_setup :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) psel && !penable |=> psel && penable)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && psel && !penable |=> psel && penable)
   else begin
     failures++;
     $error("%m: setup phase not followed by access phase");
@@ -223,7 +249,7 @@ module cist_wrapper_chk
 
   a_apb_access_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      psel && penable && !pready |=> psel && penable && $stable(
+      rst_ni && psel && penable && !pready |=> psel && penable && $stable(
       {pwrite, paddr}
   ) && (!pwrite || $stable(
       pwdata
@@ -242,7 +268,7 @@ module cist_wrapper_chk
 
   // A transfer starts only from a crossing that was up, with wrst_ni seen high
   a_apb_start_up :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && mgr_was_live && $rose(
       psel
   ) |-> $past(
       !mgr_hold_q
@@ -267,7 +293,7 @@ module cist_wrapper_chk
 
   a_img_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      img_valid && !img_ready |=> img_valid && $stable(
+      rst_ni && img_valid && !img_ready |=> img_valid && $stable(
       {img_sof, img_cut, img_data}
   ))
   else begin

@@ -2,7 +2,7 @@
 # ctl_abort.mk : ownership, abort and reset tests of cist_top
 # ============================================================================
 
-CTL_TESTS     := t_abort_corners t_resets
+CTL_TESTS     := t_abort_corners t_resets t_short_resets
 CTL_BUILD     ?= build/v3a
 CTL_FULL_TEST ?= t_abort_corners
 

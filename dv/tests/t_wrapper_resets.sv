@@ -188,12 +188,12 @@ module t_wrapper_resets #(
     push_tokens(snippet.image, position, 1 + snippet.length / 8, 1'b0, refusals);
   endtask
 
-  // Low for six WRCK edges with the serial inputs toggling, then released on a
-  // falling edge. The driver continues from that edge.
-  task automatic wrapper_reset(bit at_edge = 1'b0);
+  // Low for the given number of WRCK edges with the serial inputs toggling,
+  // then released on a falling edge. The driver continues from that edge.
+  task automatic wrapper_reset(bit at_edge = 1'b0, int unsigned edges = 6);
     if (!at_edge) @(negedge tb.wrck);
     tb.wrst_n = 1'b0;
-    for (int i = 0; i < 6; i++) begin
+    for (int i = 0; i < edges; i++) begin
       tb.wsi           = i[0];
       tb.wr_select_wir = i[1];
       tb.wr_capture    = i == 1;
@@ -385,7 +385,7 @@ module t_wrapper_resets #(
   // starts a write. A write the reset caught before it crossed is lost, and
   // one that crossed is completed with its result dropped. By the fourth edge
   // the crossing has long been up, so that write must have been performed.
-  task automatic wrapper_reset_in_access();
+  task automatic wrapper_reset_in_access(int unsigned width);
     logic [31:0] earlier;
     logic [31:0] written;
     for (int unsigned edges = 0; edges < 4; edges++) begin
@@ -393,7 +393,7 @@ module t_wrapper_resets #(
       tb.apb.read(REG_WINDOW_LEN, earlier);
       access_start(1'b1, REG_WINDOW_LEN, written, captured);
       repeat (edges) @(negedge tb.wrck);
-      wrapper_reset(1'b1);
+      wrapper_reset(1'b1, width);
       wait_link_up("after a wrapper reset in mid-access");
       access_start(1'b0, REG_WINDOW_LEN, 32'h0, captured);
       tb_check(captured[51:0] == '0, $sformatf(
@@ -498,7 +498,7 @@ module t_wrapper_resets #(
   // --------------------------------------------------------------------------
   // Manager reset in mid-access, at every cycle of a range after the update
   // --------------------------------------------------------------------------
-  task automatic manager_reset_in_access();
+  task automatic manager_reset_in_access(int unsigned width);
     int unsigned        performed = 0;
     int unsigned        completed = 0;
     int unsigned        abandoned = 0;
@@ -514,7 +514,7 @@ module t_wrapper_resets #(
           @(posedge tb.wrck iff (tb.wr_update && !tb.wr_select_wir));
           repeat (delay) @(posedge tb.clk);
           tb.mgr_rst_n <= 1'b0;
-          repeat (16) @(posedge tb.clk);
+          repeat (width) @(posedge tb.clk);
           tb.mgr_rst_n <= 1'b1;
         end
       join
@@ -730,7 +730,8 @@ module t_wrapper_resets #(
     $display("%0d: wrapper reset after an image", cycle);
     wrapper_reset_after_image(10);
     $display("%0d: wrapper reset in an access", cycle);
-    wrapper_reset_in_access();
+    wrapper_reset_in_access(6);
+    wrapper_reset_in_access(1);
     $display("%0d: waiting access lost", cycle);
     waiting_access_lost();
 
@@ -738,7 +739,8 @@ module t_wrapper_resets #(
     $display("%0d: manager reset in an image", cycle);
     manager_reset_in_image(10);
     $display("%0d: manager reset in an access", cycle);
-    manager_reset_in_access();
+    manager_reset_in_access(16);
+    manager_reset_in_access(1);
     $display("%0d: first cycle after a manager reset", cycle);
     first_cycle_after_manager_reset();
     $display("%0d: crossing up after each reset", cycle);
