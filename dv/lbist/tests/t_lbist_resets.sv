@@ -135,6 +135,15 @@ module t_lbist_resets #(
     access_after_reset("rst_ni during a run", 1'b1);
     tb.env.wait_idle(value);
 
+    // rst_ni of one cycle during a run
+    tb.env.build_partition(cfg);
+    tb.env.program_registers(cfg);
+    tb.env.start();
+    tb.env.wait_edge(tb.env.start_edge + 30);
+    pulse_reset(1'b0, 1);
+    access_after_reset("rst_ni of one cycle during a run", 1'b1);
+    tb.env.wait_idle(value);
+
     // Transfers held in their access phase across rst_ni
     for (int width = 1; width <= 3; width++) begin
       tb.env.build_partition(cfg);
