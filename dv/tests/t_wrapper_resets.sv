@@ -731,7 +731,7 @@ module t_wrapper_resets #(
     wrapper_reset_after_image(10);
     $display("%0d: wrapper reset in an access", cycle);
     wrapper_reset_in_access(6);
-    wrapper_reset_in_access(1);
+    wrapper_reset_in_access(4);
     $display("%0d: waiting access lost", cycle);
     waiting_access_lost();
 
