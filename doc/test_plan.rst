@@ -13,6 +13,14 @@ signatures come from Spike commit logs compacted by the reference model. Every
 test runs in the simulator and in Verilator on fixed seeds, with the bound
 checkers of ``dv/chk`` enabled.
 
+The checkers require PWDATA to stay stable through the wait states of a
+write, and not of a read. The APB host of the top-level testbench drives a
+new random PWDATA in the setup phase and in every wait state of a read, so
+every read of every test covers this rule. The checkers also allow a reset of
+one cycle. A check that looks one edge back starts only when that edge
+sampled the reset high, and every multi-cycle check has the sampled reset in
+its antecedent.
+
 Line and branch coverage and the cover points of section 5 are measured in
 Verilator, because the simulator counts no line or branch coverage. The cover
 points are written in ``dv/cov/cist_cover.sv`` and bound to the units.
@@ -29,9 +37,10 @@ The unit tests are listed below.
    ===================  ========================================================================
    ``unit-seq-fm``      sequencer and fault manager against stand-ins of the register file,
                         fetch and ring, with epochs, windows, retries, a full retry queue, the
-                        log and the pass maps
+                        log and the pass maps, and a close while a wrapper image is awaited
    ``unit-cluster``     ring stop, buffer states and bind counts, bank arbitration, scheduling,
-                        verdict classes and quarantine
+                        verdict classes and quarantine, the active image retired at a close,
+                        and QUAR_CLR held over a claim
    ``unit-core-slice``  isolation, drain, claim and abort, local steering, scratch and compactor
                         against a core model and a network model
    ``unit-regfile``     register map, access rules, wait states of the descriptor and pass map,
@@ -39,7 +48,8 @@ The unit tests are listed below.
    ``unit-lib-fetch``   AXI bursts and credits, CRC-32C, read errors, illegal descriptors and a
                         manager reset with beats owed
    ``unit-ring-head``   image framing, need mask, commands and verdict intake
-   ``unit-wrapper``     serial protocol, every instruction, the crossings and both resets
+   ``unit-wrapper``     serial protocol, every instruction, the crossings, both resets and a
+                        glitch on the register acknowledge
    ===================  ========================================================================
 
 A full retry queue is tested in ``unit-seq-fm`` alone, in its phase
@@ -55,6 +65,50 @@ need mask, and that a later pass and a later failure give TRANSIENT and
 PERMANENT. The queue cannot fill at the top level, because the sequencer takes
 a retry at every selection and so empties the queue as fast as the windows
 fill it.
+
+``unit-seq-fm`` also runs a second top, ``tb_seq_close``, in which the
+sequencer and the fault manager work with the real library fetch, fed by a
+stand-in of the wrapper crossing. Its ten cases reach a fetch that waits for
+wrapper words, either as the first image of an epoch or as the snippet picked
+again after a first image has run. The epoch is then closed by
+CTRL.EPOCH_CLOSE, by a TEST_EN clear or by the deadline, before the ``sof``
+or after a ``sof`` and five words. The tester pushes the rest of the image
+and the next epoch's image either when the close is requested or once it is
+complete. Each case checks the items below.
+
+- The close completes within 3000 cycles.
+- The abandoned image ends bad with only the words taken before the close,
+  and no token pushed after the close is taken.
+- The descriptor keeps its status and is not written, IMAGE_BAD stays clear,
+  and EPOCH_MISSED is set for the deadline alone.
+- The previous pass map row holds the closed epoch's passes.
+- The next epoch takes its image whole and ends it good.
+
+The phase ``abandon`` of ``tb_seq_fm`` closes the epoch while the fetch of a
+retried snippet is held. The retry must stay queued without RETRY_DROP or
+IMAGE_BAD, and it must be the first image of the next epoch.
+
+``unit-cluster`` leaves an image active over a close, with slot 0 still bound
+and slot 1 never having run it, and then opens and closes fifteen empty
+epochs. When the epoch with the closed image's tag opens, slot 1 must not
+want or run that image, and the next image of the epoch must run. The steps
+in ``cist_cluster_tb_quar.svh`` drive each slot's claim from its bind until
+the agent is idle, and force a claim to stand for a fence claim. A check
+fails whenever a slot's quarantine bit clears while it is claimed. The steps
+are listed below.
+
+- A suspect core that is quarantined by QUAR_SET and cleared during its run
+  fails the run as PERMANENT, and is neither quarantined nor suspect after
+  the release.
+- A QUAR_CLR in the drain of a fence claim takes effect at its release.
+- A QUAR_SET after a held QUAR_CLR wins.
+- A SUSPECT_CLR during a run takes effect at once.
+
+The acknowledge glitch step of ``unit-wrapper`` forces the manager state of
+the register crossing to ACK across one wrck rising edge, between two clk
+edges, while a read and a write refused with PSLVERR wait for their APB
+transfers. A good read has left its result behind first. DONE must wait for
+each transfer, and ERROR and the read data must be the access's own.
 
 The top-level tests are listed below. All of them run with one cluster.
 
@@ -83,12 +137,69 @@ The top-level tests are listed below. All of them run with one cluster.
    ``t_rotate_bind``          a grant first sampled in the cycle a rotate command reaches the
                               cluster, and one cycle before and after it
    ``t_wrapper_flow``         production test through the serial port alone
-   ``t_wrapper_resets``       wrapper and manager resets alone, and their collisions
+   ``t_wrapper_resets``       wrapper and manager resets alone, and their collisions, a wrapper
+                              reset of four WRCK edges in an access, and a manager reset of one
+                              cycle swept across a register write
    ``t_nowrapper``            the build with ``WRAPPER_EN = 0``
+   ``t_close_wrapper_wait``   an epoch close while the library fetch waits for a wrapper image
+   ``t_tag_wrap``             no run on an image of an earlier epoch when the epoch tag comes round
+   ``t_quar_clr_claimed``     QUAR_CLR during a run and during the drain of a fence claim
+   ``t_cmd_latency``          latency of QUAR_SET, QUAR_CLR and SUSPECT_CLR
+   ``t_short_resets``         chip and manager resets of one cycle with cores claimed
    =========================  ========================================================================
 
 The target measurements ``t_jobloss``, ``t_coverage`` and ``t_stretch`` run
 for millions of cycles and are left out of the coverage run.
+``t_cmd_latency`` also runs at 16 clusters (``make cmd-latency``), and so does
+``t_short_resets`` (``make full-t_short_resets``).
+
+``t_close_wrapper_wait`` takes its images from the wrapper with CTRL.IMG_SRC
+set, one legal descriptor and a rotation of one entry. The first image of an
+epoch is pushed and passed by every core, and the fetch then waits for the
+next image. Four cases close the epoch: CTRL.EPOCH_CLOSE, a TEST_EN clear and
+the deadline before the ``sof``, and CTRL.EPOCH_CLOSE after a ``sof`` and five
+words. Each close must complete within 1000 cycles of its cause. The
+descriptor must stay GOOD, IMAGE_BAD must stay clear, the deadline must set
+EPOCH_MISSED, and no core may boot after the close. Words pushed after the
+close must wait in the crossing, and the next epoch's fetch must drop them
+before a fresh ``sof``. That image must end good and be passed by every core.
+
+``t_tag_wrap`` streams a snippet in one epoch while the dispatcher holds off
+one core's grant, so that core never runs it, and closes the epoch by
+software. The snippet is then disabled, fifteen empty epochs follow, and the
+epoch with the same tag rotates in another snippet. The held core is granted
+and must run the new snippet but never the old one, whose row of the previous
+pass map must stay empty. A second case brings the tag round twice under
+EPOCH_AUTO with every descriptor disabled and the core free, and expects no
+run and nothing logged. TEST_BASE and SCR_BASE are not moved between the
+epochs, because the core model replays traces linked at the testbench's fixed
+test base.
+
+``t_quar_clr_claimed`` gives a core a stuck write-back bit, so it fails its
+first snippet and is suspect. QUAR_SET and then QUAR_CLR are written while it
+runs the next snippet. The failure must be logged as PERMANENT with the
+QUARANTINE interrupt, eligibility must stay low while the core is granted, and
+quarantine and suspect state must clear at the release. A second case writes
+QUAR_CLR while a stalled network holds a fence claim in DRAIN, and the clear
+must wait for that claim's release as well.
+
+``t_cmd_latency`` counts the edges from the completing edge of each QUAR_SET
+and QUAR_CLR write to the change of ``disp_eligible_o``, for one core in each
+of four clusters from the first to the last. The commands are written one at
+a time and back to back on an idle ring, and again while a 4 KiB image with a
+wrong CRC is streamed. Every latency must stay within ``NUM_CLUSTERS + 8``,
+every read of QUAR_LO and QUAR_HI must agree with ``disp_eligible_o``, and
+the fence claim of every QUAR_SET must run its course. The test prints the
+worst latency of each command. SUSPECT_CLR is seen in the class it changes.
+A core made suspect by a first failure is cleared, and it must be logged
+FIRST again and then TRANSIENT, and never be quarantined.
+
+``t_short_resets`` applies chip resets of one cycle with cores in RUN and in
+INIT, with the dispatcher's grants falling within the reset cycle or at its
+edge. It also applies manager resets of one cycle while a core is in INIT and
+a snippet buffer read port waits for its grant. After each reset the outputs
+and registers must hold their reset values and every claim must end. The
+test ends with a full epoch that every core passes.
 
 ``t_rotate_bind`` races the grant of two cores against a window rotation.
 The dispatcher model holds every grant while the first window of an epoch is
@@ -174,17 +285,17 @@ point is measured by line and branch coverage alone.
                                                                ``ref-selftest``, ``t_smoke``
    classification and quarantine                 8.5, 6.5      ``unit-cluster``, ``t_faults``,     ``cg_verdict.verdict_class``,
                                                                ``t_fault_campaign``,               ``cg_failure``,
-                                                               ``t_transient``                     ``c_quar_by_verdict``,
-                                                                                                   ``c_quar_by_software``,
-                                                                                                   ``c_quar_cleared``,
+                                                               ``t_transient``,                    ``c_quar_by_verdict``,
+                                                               ``t_quar_clr_claimed``,             ``c_quar_by_software``,
+                                                               ``t_cmd_latency``                   ``c_quar_cleared``,
                                                                                                    ``c_grant_fence``
-   epoch open and close                          9.1           ``unit-seq-fm``, ``t_epochs``       ``c_close_complete``,
-                                                                                                   ``c_close_deadline``,
+   epoch open and close                          9.1           ``unit-seq-fm``, ``t_epochs``,      ``c_close_complete``,
+                                                               ``t_close_wrapper_wait``            ``c_close_deadline``,
                                                                                                    ``c_close_software``,
                                                                                                    ``c_ready_closed``
-   windows and rotation                          9.2           ``unit-seq-fm``, ``unit-cluster``,  ``c_rotate_unbound``,
-                                                               ``t_rotation``, ``t_rotate_bind``   ``c_rotate_bound``,
-                                                                                                   ``c_rotate_bound3``,
+   windows, rotation and runnable images         9.1, 9.2      ``unit-seq-fm``, ``unit-cluster``,  ``c_rotate_unbound``,
+                                                               ``t_rotation``, ``t_rotate_bind``,  ``c_rotate_bound``,
+                                                               ``t_tag_wrap``                      ``c_rotate_bound3``,
                                                                                                    ``c_rotate_bind``, ``c_stale_guard``
    need bits cleared by the core's own passes    9.2           ``unit-cluster``,                   ``c_pass_drops_need``,
                                                                ``t_coverage``                      ``c_need_masked``
@@ -192,15 +303,20 @@ point is measured by line and branch coverage alone.
                                                                ``t_retry_bad``, ``t_transient``    ``c_retry_full``, ``c_retry_drop``
    syndrome log                                  9.3           ``unit-seq-fm``, ``t_log_full``     ``c_log_write``, ``c_log_overflow``
    verdicts of another epoch dropped             9.3           ``unit-seq-fm``                     ``c_stale_verdict``
+   chip reset                                    3             ``t_resets``,                       none
+                                                               ``t_reset_first_cycle``,
+                                                               ``t_short_resets``
    manager reset alone                           3             ``t_resets``,                       ``c_mgr_reset_claimed``,
                                                                ``t_reset_first_cycle``,            ``c_fetch_mgr_reset``
+                                                               ``t_short_resets``,
                                                                ``unit-lib-fetch``
    wrapper register access                       12.1 to 12.4  ``unit-wrapper``,                   ``cg_wrapper.wrapper_instruction``,
                                                                ``t_wrapper_flow``,                 ``c_access_refused``
                                                                ``t_wrapper_resets``
    wrapper images and crossing resets            12.5, 12.6    ``unit-wrapper``,                   ``c_push_refused``, ``c_wrap_good``,
                                                                ``t_wrapper_flow``,                 ``c_wrap_crc_err``, ``c_wrap_cut``
-                                                               ``t_wrapper_resets``
+                                                               ``t_wrapper_resets``,
+                                                               ``t_close_wrapper_wait``
    build without the wrapper                     12            ``t_nowrapper`` and ``make lint``   none
    ============================================  ============  ==================================  ====================================
 
@@ -233,6 +349,16 @@ of the specification are mapped below to their tests and cover points.
    free reports before a rotate comes back         every top-level test                ``c_stale_guard``
    a drain that outlasts DRAIN_LIMIT               ``t_abort_corners``                 ``c_drain_expired``
    software and verdict quarantine in one cycle    none yet                            none yet
+   QUAR_CLR while the core is claimed              ``t_quar_clr_claimed``,             none
+                                                   ``unit-cluster``
+   QUAR_SET while a QUAR_CLR is held               ``unit-cluster``                    none
+   SUSPECT_CLR while the core is claimed           ``unit-cluster``                    none
+   a close while the fetch waits for the wrapper   ``t_close_wrapper_wait``,           none
+                                                   ``unit-seq-fm``
+   the epoch tag comes round to an image left      ``t_tag_wrap``, ``unit-cluster``    none
+   active over a close
+   a chip or manager reset of one cycle            ``t_short_resets``,                 none
+                                                   ``t_wrapper_resets``
    ==============================================  ==================================  ========================================
 
 5 Cover points
