@@ -48,6 +48,7 @@ The environment classes are listed below.
    Class                      Job
    =========================  ================================================================
    ``cist_lbist_tb_apb``      APB4 host, checks PSLVERR of every access and zero wait states
+                              outside a reset
    ``cist_lbist_tb_run_cfg``  settings of one run, chain lengths and faults
    ``cist_lbist_tb_trace``    one record per clock edge of the ownership ports and pulses
    ``cist_lbist_tb_env``      programs, starts, aborts and checks runs against the model
@@ -222,9 +223,14 @@ The logic BIST top-level tests are listed below. Each runs as the check
                             after the last shift pulse before the compare and at it, and a revoke right
                             after that pulse, each leaving DONE and PASS
    ``t_lbist_resets``       ``rst_ni`` alone mid-shift and mid-train with ``S`` = 15 and ``W`` = 16, while
-                            waiting, at the grant edge and in setup, ``sys_rst_ni`` alone mid-run, and an APB
-                            access starting in the first cycle after each reset. ``L`` is 20, or the largest
-                            length that ``CHAIN_LEN_W`` holds. Also run at the smallest size
+                            waiting, at the grant edge and in setup, ``rst_ni`` of one cycle during a run,
+                            ``sys_rst_ni`` alone mid-run, and an APB access starting in the first cycle after
+                            each reset. Transfers held in their access phase across ``rst_ni`` of 1 to 3
+                            cycles, or set up in its last cycle, complete at the second edge after the reset:
+                            a write of RESET_WIDTH during a run refused while BUSY is high, a write of
+                            IRQ_ENABLE performed, VERSION and STATUS read with their reset values. ``L`` is
+                            20, or the largest length that ``CHAIN_LEN_W`` holds. Also run at the smallest
+                            size
    ``t_lbist_release``      every cause in every phase at ``S`` 15, ``W`` 16 and ``S`` 1, ``W`` 4, exact
                             release timing, the worst release time (``MEASURE release_worst``)
    ``t_lbist_pops``         a pop taking effect at the edge of a push and a SNAP_POP write completing at that
@@ -265,8 +271,8 @@ at their reset values.
 4 Corner cases
 ==============
 
-The corner cases below come from the ownership handshake and the table of
-requests that meet, and are tested as listed.
+The corner cases below come from the ownership handshake, the reset rules
+and the table of requests that meet, and are tested as listed.
 
 .. table:: Handshake corner cases
 
@@ -299,6 +305,13 @@ requests that meet, and are tested as listed.
                                                             effect one edge before and after the push
    abort after the last shift pulse of an LBIST run         ``t_lbist_abort``: ignored, DONE and PASS, the
                                                             release from the last pulse
+   APB transfer held in its setup or access phase across    ``t_lbist_resets`` and ``unit-lbist-regfile``
+   ``rst_ni``                                               (``test_reset_held_access``): completed at
+                                                            the second edge after the reset by the access
+                                                            rules on the state then, a locked write refused
+                                                            during the release. The register file checker
+                                                            requires a setup phase or a waited access phase
+                                                            before every access phase, in reset as well
    =======================================================  ==================================================
 
 5 Cover points
