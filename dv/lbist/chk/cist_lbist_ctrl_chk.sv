@@ -126,12 +126,16 @@ module cist_lbist_ctrl_chk
   // Start and end
   // ==========================================================================
 
+  // Checks that reach past one edge carry the sampled reset, because disable
+  // iff does not stop the attempt at the edge that ends a reset of one cycle
+  // driven from a clock edge.
+
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !ctrl_busy && !run_open)
   else $error("%m: start while a run is open");
 
   a_request_follows :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start |=> run_req && ctrl_busy)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && start |=> run_req && ctrl_busy)
   else $error("%m: request not raised in the cycle after start");
 
   a_end_in_run :

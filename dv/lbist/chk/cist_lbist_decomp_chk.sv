@@ -31,6 +31,10 @@ module cist_lbist_decomp_chk
   assign init_step   = step_valid && (step_kind == BEAT_INIT);
   assign shift_step  = step_valid && (step_kind == BEAT_SHIFT);
 
+  // Checks that reach past one edge carry the sampled reset, because disable
+  // iff does not stop the attempt at the edge that ends a reset of one cycle
+  // driven from a clock edge.
+
   // Values one cycle back
   logic [NUM_CHAINS-1:0] scan_in_prev_q;
   logic [    RING_W-1:0] ring_prev_q;
@@ -46,7 +50,7 @@ module cist_lbist_decomp_chk
 
   a_scan_in_on_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !run_start && !shift_pulse |=> (scan_in_o === scan_in_prev_q))
+    rst_ni && !run_start && !shift_pulse |=> (scan_in_o === scan_in_prev_q))
   else $error("%m: scan-in registers moved without a shift pulse");
 
   a_scan_in_cleared :
@@ -65,7 +69,7 @@ module cist_lbist_decomp_chk
 
   a_ring_seed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    run_start && (mode == MODE_LBIST) |=> ring_q === seed_q)
+    rst_ni && run_start && (mode == MODE_LBIST) |=> ring_q === seed_q)
   else $error("%m: ring generator not loaded from the seed");
 
   a_ring_header_clear :
@@ -75,12 +79,12 @@ module cist_lbist_decomp_chk
 
   a_ring_steps :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !run_start && !header_step && !init_step && !shift_pulse |=> (ring_q === ring_prev_q))
+    rst_ni && !run_start && !header_step && !init_step && !shift_pulse |=> (ring_q === ring_prev_q))
   else $error("%m: ring generator moved without a beat or a pulse");
 
   a_ring_bypass_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (mode == MODE_BYPASS) && !run_start |=> (ring_q === ring_prev_q))
+    rst_ni && (mode == MODE_BYPASS) && !run_start |=> (ring_q === ring_prev_q))
   else $error("%m: ring generator moved in bypass mode");
 
   // A stream-mode pulse without its beat would shift in stale channel data

@@ -49,6 +49,20 @@ module cist_lbist_regfile_chk
   assign access = psel && penable;
 
   // ==========================================================================
+  // Reset history
+  // ==========================================================================
+
+  // A reset of one cycle driven from a clock edge is already high again when
+  // the attempt at the edge that samples it is evaluated, so disable iff lets
+  // that attempt run. Checks that reach past one edge therefore carry the
+  // sampled reset, and checks that look one edge back also need was_live.
+  logic was_live;
+
+  always_ff @(posedge clk_i) begin
+    was_live <= rst_ni;
+  end
+
+  // ==========================================================================
   // APB protocol
   // ==========================================================================
 
@@ -57,7 +71,7 @@ module cist_lbist_regfile_chk
   else $error("%m: PREADY high in reset");
 
   a_zero_wait :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> pready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && was_live |-> pready)
   else $error("%m: PREADY low after reset");
 
   // Checked in reset as well, because the requester is not reset and an
@@ -98,7 +112,7 @@ module cist_lbist_regfile_chk
   else $error("%m: locked register written while busy");
 
   a_config_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) busy |=> $stable(config_bits))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && busy |=> $stable(config_bits))
   else $error("%m: configuration changed while busy");
 
   a_busy_rule :
@@ -135,7 +149,7 @@ module cist_lbist_regfile_chk
   // ==========================================================================
 
   a_irq_set :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) end_valid |=> irq_status_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && end_valid |=> irq_status_q)
   else $error("%m: RUN_END not set at the end of a run");
 
   a_irq_level :

@@ -36,6 +36,10 @@ module cist_lbist_resp_chk
     input logic [HDR_BITS-1:0] header_q
 );
 
+  // Checks that reach past one edge carry the sampled reset, because disable
+  // iff does not stop the attempt at the edge that ends a reset of one cycle
+  // driven from a clock edge.
+
   // Values one cycle back
   logic [    MISR_W-1:0] signature_prev_q;
   logic [NUM_CHAINS-1:0] chain_out_prev_q;
@@ -58,7 +62,7 @@ module cist_lbist_resp_chk
   end
 
   a_out_after_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) step_valid |=> out_valid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && step_valid |=> out_valid)
   else $error("%m: step without an output beat one cycle later");
 
   a_out_only_after_step :
@@ -87,12 +91,12 @@ module cist_lbist_resp_chk
   end
 
   a_misr_seed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) run_start |=> signature === seed_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && run_start |=> signature === seed_q)
   else $error("%m: MISR not loaded from the seed");
 
   a_misr_on_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !run_start && !(shift_pulse && misr_en) |=> (signature === signature_prev_q))
+    rst_ni && !run_start && !(shift_pulse && misr_en) |=> (signature === signature_prev_q))
   else $error("%m: MISR stepped outside a compacting shift pulse");
 
   a_misr_lbist_only :
@@ -102,7 +106,7 @@ module cist_lbist_resp_chk
 
   a_scan_out_on_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !run_start && !shift_pulse |=> (chain_out === chain_out_prev_q))
+    rst_ni && !run_start && !shift_pulse |=> (chain_out === chain_out_prev_q))
   else $error("%m: scan-out registers moved without a shift pulse");
 
   a_scan_out_cleared :
@@ -111,7 +115,7 @@ module cist_lbist_resp_chk
 
   a_header_on_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !run_start && !(step_valid && step_kind == BEAT_HEADER) |=> (header_q === header_prev_q))
+    rst_ni && !run_start && !(step_valid && step_kind == BEAT_HEADER) |=> (header_q === header_prev_q))
   else $error("%m: header changed without a header beat");
 
   // ==========================================================================
@@ -133,26 +137,26 @@ module cist_lbist_resp_chk
 
   a_snap_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    snap_take && snap_full && !snap_pop && !run_start |=> snap_overflow
+    rst_ni && snap_take && snap_full && !snap_pop && !run_start |=> snap_overflow
       && (snap_count == snap_count_q))
   else $error("%m: push into a full snapshot FIFO not dropped and flagged");
 
   // A pop makes room for a push in the same cycle
   a_snap_pop_and_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    snap_take && snap_full && snap_pop && !run_start |=> (snap_count == snap_count_q)
+    rst_ni && snap_take && snap_full && snap_pop && !run_start |=> (snap_count == snap_count_q)
       && (snap_overflow == snap_overflow_q))
   else $error("%m: pop and push on a full snapshot FIFO did not both take effect");
 
   a_snap_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    snap_take && !snap_full && !run_start |=> (snap_overflow == snap_overflow_q)
+    rst_ni && snap_take && !snap_full && !run_start |=> (snap_overflow == snap_overflow_q)
       && (snap_count == snap_count_q + 1'b1 - SNAP_COUNT_W'(snap_pop_q && (snap_count_q != '0))))
   else $error("%m: snapshot not pushed");
 
   a_snap_overflow_sticky :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    snap_overflow && !run_start |=> snap_overflow)
+    rst_ni && snap_overflow && !run_start |=> snap_overflow)
   else $error("%m: snapshot overflow cleared outside a start");
 
   a_snap_head_empty :

@@ -48,6 +48,10 @@ module cist_lbist_stream_chk
   // Reset and flush
   // ==========================================================================
 
+  // Checks that reach past one edge carry the sampled reset, because disable
+  // iff does not stop the attempt at the edge that ends a reset of one cycle
+  // driven from a clock edge.
+
   a_quiet_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !sin_ready_o && !sout_valid_o)
   else $error("%m: stream ready or valid high in reset");
@@ -102,7 +106,7 @@ module cist_lbist_stream_chk
 
   a_held_waits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    held_q && !take && !flushing |=> held_q && (held_data_q === held_data_prev_q))
+    rst_ni && held_q && !take && !flushing |=> held_q && (held_data_q === held_data_prev_q))
   else $error("%m: held beat lost or changed");
 
   a_take_of_held :
@@ -115,7 +119,7 @@ module cist_lbist_stream_chk
 
   a_step_follows_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    held_q && take && !flushing |=> step_valid && (step_data === held_data_prev_q))
+    rst_ni && held_q && take && !flushing |=> step_valid && (step_data === held_data_prev_q))
   else $error("%m: taken beat missing from the step stage");
 
   a_step_from_take :
@@ -152,7 +156,7 @@ module cist_lbist_stream_chk
 
   a_offered_after_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    resp_out_valid && !flushing |=> sout_valid_o || flushing)
+    rst_ni && resp_out_valid && !flushing |=> sout_valid_o || flushing)
   else $error("%m: output beat not offered the cycle after the compactor");
 
   a_valid_from_fifo :
