@@ -21,6 +21,7 @@ module t_lbist_resets #(
   ) tb ();
 
   cist_lbist_tb_run_cfg        cfg;
+  cist_lbist_tb_run_cfg        slow_cfg;
   cist_lbist_ref_lbist         model;
   longint                      cycles_taken;
   longint                      reset_edge;
@@ -29,12 +30,13 @@ module t_lbist_resets #(
   cycle_t                      cycle;
 
   // Reads ID and writes and reads SETTLE, the first access starting in the
-  // first cycle after the reset ends
-  task automatic access_after_reset(string what, bit releasing = 1'b0);
+  // first cycle after the reset ends. That cycle ends at end_edge when the
+  // reset was driven from a rising edge, and one edge later otherwise.
+  task automatic access_after_reset(string what, bit releasing = 1'b0, bit at_rise = 1'b0);
     tb.env.apb.read(REG_ID, value);
     tb_check(value === ID_VALUE && tb.env.apb.last_waits == 0, $sformatf(
              "%s: first read gave %h after %0d wait states", what, value, tb.env.apb.last_waits));
-    tb_check(tb.env.apb.last_edge == end_edge + 2, $sformatf(
+    tb_check(tb.env.apb.last_edge == end_edge + (at_rise ? 1 : 2), $sformatf(
              "%s: first access completed at edge %0d, reset ended at %0d",
              what,
              tb.env.apb.last_edge,
@@ -67,23 +69,42 @@ module t_lbist_resets #(
     end_edge = tb.env.now_edge() + 1;
   endtask
 
+  // The same for rst_ni, driven right after the rising edge that follows the
+  // next falling edge, as a reset flop of the system would drive it
+  task automatic pulse_reset_at_rise(int width);
+    @(negedge tb.clk);
+    reset_edge = tb.env.now_edge() + 2;
+    end_edge   = reset_edge + width;
+    @(posedge tb.clk);
+    tb.bus.rst_n <= 1'b0;
+    repeat (width) @(posedge tb.clk);
+    tb.bus.rst_n <= 1'b1;
+  endtask
+
   // One transfer that meets a rst_ni pulse of 'width' cycles, which the
   // requester does not see. The access phase is the first reset cycle, or
-  // with 'setup_in_reset' the setup phase is the last one.
+  // with 'setup_in_reset' the setup phase is the last one. With 'at_rise'
+  // the reset is driven from a rising edge, half a cycle after the falling
+  // edge that starts the access phase.
   task automatic held_access(bit write, logic [11:0] addr, logic [31:0] wdata, int width,
                              bit setup_in_reset, bit expect_error, output logic [31:0] rdata,
-                             input string what);
+                             input string what, input bit at_rise = 1'b0);
     bit error;
-    what = $sformatf("%s, rst_ni low %0d cycles", what, width);
+    what =
+        $sformatf("%s, rst_ni low %0d cycles%s", what, width, at_rise ? " from a rising edge" : "");
     tb.env.apb.allow_waits = 1'b1;
     fork
       begin
-        if (setup_in_reset) repeat (width - 1) @(negedge tb.clk);
+        if (setup_in_reset) repeat (at_rise ? width : width - 1) @(negedge tb.clk);
         tb.env.apb.access(write, addr, wdata, write ? 4'hF : 4'h0, rdata, error);
       end
       begin
-        if (!setup_in_reset) @(negedge tb.clk);
-        pulse_reset(1'b0, width);
+        if (at_rise) begin
+          pulse_reset_at_rise(width);
+        end else begin
+          if (!setup_in_reset) @(negedge tb.clk);
+          pulse_reset(1'b0, width);
+        end
       end
     join
     tb.env.apb.allow_waits = 1'b0;
@@ -144,6 +165,23 @@ module t_lbist_resets #(
     access_after_reset("rst_ni of one cycle during a run", 1'b1);
     tb.env.wait_idle(value);
 
+    // rst_ni of one cycle from a rising edge during a run, on a shift pulse
+    // and between two, with a MISR seed that the reset clears
+    slow_cfg           = cfg.copy();
+    slow_cfg.shift_div = 2;
+    slow_cfg.misr_seed = 64'h0123_4567_89AB_CDEF;
+    for (int offset = 0; offset < 3; offset++) begin
+      tb.env.build_partition(slow_cfg);
+      tb.env.program_registers(slow_cfg);
+      tb.env.start();
+      tb.env.wait_edge(tb.env.start_edge + 30 + offset);
+      pulse_reset_at_rise(1);
+      access_after_reset($sformatf(
+                         "rst_ni of one cycle from a rising edge during a run, offset %0d", offset),
+                         1'b1, 1'b1);
+      tb.env.wait_idle(value);
+    end
+
     // Transfers held in their access phase across rst_ni
     for (int width = 1; width <= 3; width++) begin
       tb.env.build_partition(cfg);
@@ -174,6 +212,33 @@ module t_lbist_resets #(
                   "VERSION set up in the last reset cycle");
       tb_check(value === VERSION_VALUE, $sformatf("VERSION read %h set up in reset", value));
     end
+
+    // Transfers that meet rst_ni of one cycle from a rising edge
+    tb.env.build_partition(cfg);
+    tb.env.program_registers(cfg);
+    tb.env.start();
+    tb.env.wait_edge(tb.env.start_edge + 30);
+    held_access(1'b1, REG_RESET_WIDTH, 32'd6, 1, 1'b0, 1'b1, value,
+                "RESET_WIDTH written during a run", 1'b1);
+    tb.env.apb.read(REG_STATUS, value);
+    tb_check(value[ST_BUSY] && !value[ST_PART_FREE], $sformatf(
+             "STATUS %h after a transfer held across rst_ni from a rising edge", value));
+    tb.env.apb.expect_read(REG_RESET_WIDTH, 32'd8, '1, "RESET_WIDTH in the release");
+    tb.env.wait_idle(value);
+
+    held_access(1'b1, REG_IRQ_ENABLE, 32'h1, 1, 1'b0, 1'b0, value, "IRQ_ENABLE written while idle",
+                1'b1);
+    tb.env.apb.expect_read(REG_IRQ_ENABLE, 32'h1, '1, "IRQ_ENABLE written across rst_ni");
+    held_access(1'b0, REG_VERSION, 32'h0, 1, 1'b0, 1'b0, value, "VERSION read", 1'b1);
+    tb_check(value === VERSION_VALUE, $sformatf("VERSION read %h across rst_ni", value));
+    held_access(1'b0, REG_STATUS, 32'h0, 1, 1'b0, 1'b0, value, "STATUS read", 1'b1);
+    tb_check(value === 32'h200, $sformatf("STATUS read %h across rst_ni", value));
+    held_access(1'b1, REG_IRQ_ENABLE, 32'h1, 1, 1'b1, 1'b0, value,
+                "IRQ_ENABLE set up in the reset cycle", 1'b1);
+    tb.env.apb.expect_read(REG_IRQ_ENABLE, 32'h1, '1, "IRQ_ENABLE set up in reset");
+    held_access(1'b0, REG_VERSION, 32'h0, 1, 1'b1, 1'b0, value, "VERSION set up in the reset cycle",
+                1'b1);
+    tb_check(value === VERSION_VALUE, $sformatf("VERSION read %h set up in reset", value));
 
     // sys_rst_ni alone mid-run
     tb.env.build_partition(cfg);
