@@ -142,6 +142,7 @@ module cist_lbist_top_chk #(
   logic                          gnt_q;
   logic                          gnt_qq;
   logic        [NUM_DOMAINS-1:0] clk_en_q;
+  logic                          sys_live;
   logic                          test_pulse;
   logic                          capture_pulse;
   logic                          shift_pulse;
@@ -160,6 +161,7 @@ module cist_lbist_top_chk #(
     gnt_q        <= part_gnt_i;
     gnt_qq       <= gnt_q;
     clk_en_q     <= part_clk_en_i;
+    sys_live     <= sys_rst_ni;
   end
 
   // Pulses of the last edge with the partition owned and not in reset
@@ -167,8 +169,11 @@ module cist_lbist_top_chk #(
   assign capture_pulse = test_pulse && !scan_en_q;
   assign shift_pulse   = test_pulse && scan_en_q;
 
+  // The pulse of the edge that samples sys_rst_ni low still belongs to the
+  // run and is checked one edge later, so this history is cleared one edge
+  // late, on the sampled reset.
   always_ff @(posedge clk_i) begin
-    if (!sys_rst_ni) begin
+    if (!sys_live) begin
       train_len     <= 0;
       train_domains <= '0;
       train_cut     <= 1'b0;
@@ -284,8 +289,9 @@ module cist_lbist_top_chk #(
   assert property (disable iff (!sys_rst_ni) $rose(part_iso_o) |-> $past(part_req_o && part_gnt_i))
   else $error("isolation rose without request and grant");
 
+  // A chip reset drops isolation whatever the grant
   a_iso_fall :
-  assert property (disable iff (!sys_rst_ni) $fell(
+  assert property (disable iff (!sys_rst_ni) sys_live && $fell(
       part_iso_o
   ) |-> !$past(
       part_gnt_i
