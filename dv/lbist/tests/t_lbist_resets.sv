@@ -28,6 +28,8 @@ module t_lbist_resets #(
   longint                      end_edge;
   logic                 [31:0] value;
   cycle_t                      cycle;
+  bit                          at_rise;
+  string                       what;
 
   // Reads ID and writes and reads SETTLE, the first access starting in the
   // first cycle after the reset ends. That cycle ends at end_edge when the
@@ -69,16 +71,31 @@ module t_lbist_resets #(
     end_edge = tb.env.now_edge() + 1;
   endtask
 
-  // The same for rst_ni, driven right after the rising edge that follows the
-  // next falling edge, as a reset flop of the system would drive it
-  task automatic pulse_reset_at_rise(int width);
+  // The same, driven right after the rising edge that follows the next
+  // falling edge, as a reset flop of the system would drive it
+  task automatic pulse_reset_at_rise(int width, bit system = 1'b0);
     @(negedge tb.clk);
     reset_edge = tb.env.now_edge() + 2;
     end_edge   = reset_edge + width;
     @(posedge tb.clk);
-    tb.bus.rst_n <= 1'b0;
+    if (system) tb.bus.sys_rst_n <= 1'b0;
+    else tb.bus.rst_n <= 1'b0;
     repeat (width) @(posedge tb.clk);
-    tb.bus.rst_n <= 1'b1;
+    if (system) tb.bus.sys_rst_n <= 1'b1;
+    else tb.bus.rst_n <= 1'b1;
+  endtask
+
+  // sys_rst_ni of one cycle from the next falling edge. The nonblocking
+  // assignment lets the system model see it high at that edge, so its grant
+  // falls at the following one, after the edge that samples the reset, as a
+  // grant register reset with the chip does.
+  task automatic pulse_sys_reset_at_fall();
+    @(negedge tb.clk);
+    tb.bus.sys_rst_n <= 1'b0;
+    reset_edge = tb.env.now_edge() + 1;
+    end_edge   = reset_edge + 1;
+    @(negedge tb.clk);
+    tb.bus.sys_rst_n <= 1'b1;
   endtask
 
   // One transfer that meets a rst_ni pulse of 'width' cycles, which the
@@ -259,6 +276,63 @@ module t_lbist_resets #(
                ));
     end
     tb.env.apb.expect_read(REG_SIG_LO, 32'h0, '1, "SIG_LO after sys_rst_ni");
+
+    // sys_rst_ni of one cycle from a rising and from a falling edge, in a
+    // shift, in a capture train and in the partition reset of the release
+    for (int place = 0; place < 6; place++) begin
+      at_rise = place % 2 == 0;
+      case (place / 2)
+        0:       what = "in a shift";
+        1:       what = "in a capture train";
+        default: what = "in the partition reset";
+      endcase
+      what = $sformatf("sys_rst_ni of one cycle from a %s edge %s", at_rise ? "rising" : "falling",
+                       what);
+      tb.env.build_partition(cfg);
+      tb.env.program_registers(cfg);
+      tb.env.start();
+      case (place / 2)
+        0: begin
+          while (tb.scan_en !== 1'b1) @(negedge tb.clk);
+          tb.env.cycles(cfg.settle + 4);
+        end
+        // The reset is sampled at the first capture pulse
+        1: begin
+          while (tb.scan_en !== 1'b1) @(negedge tb.clk);
+          while (tb.scan_en !== 1'b0) @(negedge tb.clk);
+          tb.env.cycles(cfg.settle - (at_rise ? 3 : 2));
+        end
+        default: begin
+          while (tb.part_rst_n !== 1'b0) @(negedge tb.clk);
+          tb.env.cycles(3);
+        end
+      endcase
+      if (at_rise) pulse_reset_at_rise(1, 1'b1);
+      else pulse_sys_reset_at_fall();
+      access_after_reset(what, 1'b0, at_rise);
+
+      // The pulse at the edge that samples the reset still belongs to the run
+      cycle = tb.env.trace.at(reset_edge);
+      case (place / 2)
+        0: tb_check(cycle.iso && cycle.scan_en && cycle.pulses != 0, {what, ": no shift pulse"});
+        1: begin
+          tb_check(cycle.iso && !cycle.scan_en && cycle.pulses != 0, {what, ": no capture pulse"});
+          tb_check(tb.env.trace.at(reset_edge - 1).pulses == 0, {what, ": not the first pulse"});
+        end
+        default: tb_check(cycle.iso && !cycle.part_rst_n, {what, ": partition not in reset"});
+      endcase
+      cycle = tb.env.trace.at(end_edge);
+      tb_check(!cycle.req && !cycle.iso && !cycle.scan_en && !cycle.tpe && cycle.part_rst_n,
+               $sformatf("%s: outputs not safe at edge %0d", what, end_edge));
+      tb_check(cycle.pulses == cycle.clk_en, $sformatf(
+               "%s: pulses %b at edge %0d with enables %b",
+               what,
+               cycle.pulses[MAX_DOMAINS-1:0],
+               end_edge,
+               cycle.clk_en[MAX_DOMAINS-1:0]
+               ));
+      tb.env.apb.expect_read(REG_SIG_LO, 32'h0, '1, {what, ": SIG_LO"});
+    end
 
     // A full run after both resets
     tb.env.run_lbist(cfg, "run after the resets", model);
