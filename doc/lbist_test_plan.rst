@@ -224,13 +224,14 @@ The logic BIST top-level tests are listed below. Each runs as the check
                             after that pulse, each leaving DONE and PASS
    ``t_lbist_resets``       ``rst_ni`` alone mid-shift and mid-train with ``S`` = 15 and ``W`` = 16, while
                             waiting, at the grant edge and in setup, ``rst_ni`` of one cycle during a run,
-                            ``sys_rst_ni`` alone mid-run, and an APB access starting in the first cycle after
-                            each reset. Transfers held in their access phase across ``rst_ni`` of 1 to 3
-                            cycles, or set up in its last cycle, complete at the second edge after the reset:
-                            a write of RESET_WIDTH during a run refused while BUSY is high, a write of
-                            IRQ_ENABLE performed, VERSION and STATUS read with their reset values. ``L`` is
-                            20, or the largest length that ``CHAIN_LEN_W`` holds. Also run at the smallest
-                            size
+                            ``sys_rst_ni`` alone mid-run, ``sys_rst_ni`` of one cycle from either clock edge
+                            in a shift, at the first capture pulse and in the partition reset, and an APB
+                            access starting in the first cycle after each reset. Transfers held in their
+                            access phase across ``rst_ni`` of 1 to 3 cycles, or set up in its last cycle,
+                            complete at the second edge after the reset: a write of RESET_WIDTH during a run
+                            refused while BUSY is high, a write of IRQ_ENABLE performed, VERSION and STATUS
+                            read with their reset values. ``L`` is 20, or the largest length that
+                            ``CHAIN_LEN_W`` holds. Also run at the smallest size
    ``t_lbist_release``      every cause in every phase at ``S`` 15, ``W`` 16 and ``S`` 1, ``W`` 4, exact
                             release timing, the worst release time (``MEASURE release_worst``)
    ``t_lbist_pops``         a pop taking effect at the edge of a push and a SNAP_POP write completing at that
@@ -287,6 +288,10 @@ and the table of requests that meet, and are tested as listed.
    system holds grant high after request falls              ``t_lbist_registers``: isolation and reset held
                                                             until grant is sampled low, then PART_FREE
    ``rst_ni`` sampled at the grant edge                     ``t_lbist_resets``: no isolation
+   ``sys_rst_ni`` of one cycle during a run, from either    ``t_lbist_resets``: the pulse at the reset edge
+   clock edge                                               is the run's and is checked as such, outputs
+                                                            safe and gates following their enables from the
+                                                            next edge
    revoke on the last pulse of a train                      ``t_lbist_abort``
    first capture at speed with ``S`` = 1 and ``D`` = 1      ``t_lbist_signature``, setting 3
    grant raised in the cycle in which request falls         ``t_cmp_abort_phases``: grant ignored, no
