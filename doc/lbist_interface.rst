@@ -149,7 +149,9 @@ reset does alone.
    ``sys_rst_ni``  Resets the whole subsystem. It is asserted with the chip, so the partition and the system
                    are reset with it. While it is low ``part_req_o``, ``part_iso_o``, ``scan_en_o`` and
                    ``test_point_en_o`` are low, ``part_rst_no`` is high and each gate follows
-                   ``part_clk_en_i``.
+                   ``part_clk_en_i``. These take effect at the edge that samples it low, and the gates
+                   from the next pulse on, so the pulse that starts at that edge is the one the run had
+                   scheduled.
    ``rst_ni``      Resets the register file, the controller, the ring generator, the response path and the
                    stream port. The clock controller and the partition boundary are not reset. They see
                    ``rst_ni`` as a data input and start the release of section 4.4 when it is sampled low
