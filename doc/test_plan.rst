@@ -492,10 +492,10 @@ is at 100% of its lines and branches.
    ==================================  =====================  =====================
    File                                Lines                  Branches
    ==================================  =====================  =====================
-   ``rtl/global/cist_sequencer.sv``    307 of 311 (98.7%)     109 of 114 (95.6%)
+   ``rtl/global/cist_sequencer.sv``    312 of 314 (99.4%)     111 of 114 (97.4%)
    ``rtl/core/cist_core_steer_wr.sv``  76 of 76 (100%)        41 of 42 (97.6%)
    ``rtl/core/cist_misr.sv``           62 of 62 (100%)        13 of 14 (92.9%)
-   total of ``rtl/``                   2004 of 2008 (99.8%)   906 of 913 (99.2%)
+   total of ``rtl/``                   2042 of 2044 (99.9%)   916 of 921 (99.5%)
    ==================================  =====================  =====================
 
 The open holes are listed below with the test that would close each.
@@ -508,18 +508,12 @@ The open holes are listed below with the test that would close each.
    sequencer waits for the command slot          a software QUAR_SET or SUSPECT_CLR written just before an
                                                  open, a rotation or a close, so that its command holds the
                                                  slot in OPEN_CMD, ROTATE or CLOSE_CMD
-   two tracked commands on the ring at once      the same test, with a sequencer command sent while the
-                                                 software command is still on the ring
-   close request seen in SELECT                  ``CTRL.EPOCH_CLOSE`` written while the sequencer picks the
-                                                 next candidate
-   bad image while a close is pending            a close written while a corrupt image is streamed
+   close request seen in REFRESH                 ``CTRL.EPOCH_CLOSE`` written while the sequencer waits for
+                                                 the need mask of the next image
    merged partial write denied the scratch RAM   a partial-strobe store to scratch while the same core loads
                                                  from scratch
    cycle count saturation in the compactor       a core slice run that hangs at the largest cycle limit of
                                                  4,194,303 cycles
-   software and verdict quarantine in one cycle  a QUAR_SET timed to the cycle of a PERMANENT verdict
    ============================================  ==============================================================
 
-Every run passed, and all 77 cover points were hit. ``c_rotate_bind`` is
-hit by ``t_rotate_bind`` alone and ``c_retry_full`` by the ``retry_full``
-phase of ``unit-seq-fm`` alone.
+Every run passed, and all 77 cover points were hit.
