@@ -31,6 +31,7 @@ dv/chk/cist_fault_mgr_chk.sv
 dv/chk/cist_sequencer_chk.sv
 dv/chk/cist_lib_fetch_chk.sv
 dv/ref/cist_ref_pkg.sv
++incdir+dv/unit/seq_fm
 dv/unit/seq_fm/seq_fm_tb_pkg.sv
 dv/unit/lib_fetch/cist_lib_fetch_tb_pkg.sv
 dv/unit/seq_fm/seq_fm_regs.sv

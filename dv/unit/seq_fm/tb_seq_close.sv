@@ -30,57 +30,19 @@ module tb_seq_close;
     logic [63:0] data;
   } token_t;
 
+  `include "seq_fm_harness.svh"
+
   // ==========================================================================
-  // Clock, reset and links
+  // Library fetch and ring stand-in
   // ==========================================================================
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-
-  always #1.5 clk = !clk;
-
-  always @(negedge clk) begin
-    cycle++;
-  end
-
-  cist_ctl_if ctl_link ();
-  cist_desc_if desc_link ();
-  cist_fetch_if fetch_link ();
   cist_fetch_if ring_view ();
-  cist_ringctl_if ring_link ();
-  cist_fm_if fm_link ();
-  cist_verdict_if verdict_link ();
-  cist_log_if log_link ();
-  cist_clstat_if clstat[NUM_CLUSTERS] ();
   cist_axi_if #(
       .DATA_W(LIB_DATA_W),
       .ID_W  (LIB_ID_W)
   ) axi ();
   cist_img_if img ();
   cist_wimg_if wimg ();
-
-  cist_sequencer #(
-      .NUM_CLUSTERS(NUM_CLUSTERS)
-  ) u_sequencer (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .ctl   (ctl_link),
-      .desc  (desc_link),
-      .fetch (fetch_link),
-      .ring  (ring_link),
-      .fm    (fm_link),
-      .clstat(clstat)
-  );
-
-  cist_fault_mgr #(
-      .NUM_CLUSTERS(NUM_CLUSTERS)
-  ) u_fault_mgr (
-      .clk_i  (clk),
-      .rst_ni (rst_n),
-      .verdict(verdict_link),
-      .fm     (fm_link),
-      .log    (log_link)
-  );
 
   cist_lib_fetch u_fetch (
       .clk_i     (clk),
@@ -90,14 +52,6 @@ module tb_seq_close;
       .axi       (axi),
       .wimg      (wimg),
       .img       (img)
-  );
-
-  seq_fm_regs u_regs (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .ctl   (ctl_link),
-      .desc  (desc_link),
-      .log   (log_link)
   );
 
   seq_fm_ring #(
@@ -243,22 +197,6 @@ module tb_seq_close;
   // ==========================================================================
   // Helpers
   // ==========================================================================
-
-  task automatic wait_cycles(int n);
-    repeat (n) @(posedge clk);
-  endtask
-
-  // Waits for a condition polled once a cycle, failing after limit cycles
-  task automatic wait_for(ref int count, input int target, input int limit, input string what);
-    int waited = 0;
-    while ((count < target) && (waited < limit)) begin
-      @(posedge clk);
-      waited++;
-    end
-    if (count < target) begin
-      fail($sformatf("%s: not seen within %0d cycles", what, limit));
-    end
-  endtask
 
   task automatic push_token(bit sof, bit cut, logic [63:0] data);
     token_t t;
@@ -483,14 +421,7 @@ module tb_seq_close;
     run_case(CLOSE_WRITE, 1'b0, 1'b0, 1'b0);
     run_case(CLOSE_DEADLINE, 1'b1, 1'b0, 1'b1);
 
-    if (errors == 0) begin
-      $display("PASS seq_close");
-      $finish;
-    end else begin
-      $display("%0d errors", errors);
-      $display("FAIL seq_close");
-      $fatal(1, "FAIL seq_close");
-    end
+    finish_run("seq_close");
   end
 
   initial begin

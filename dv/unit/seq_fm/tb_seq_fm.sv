@@ -27,58 +27,11 @@ module tb_seq_fm;
   localparam int SN_FILL = 100;
   localparam int SN_OVER = SN_FILL + cist_ref_pkg::RetryDepth;
 
+  `include "seq_fm_harness.svh"
+
   // ==========================================================================
-  // Clock, reset and links
+  // Fetch and ring stand-ins
   // ==========================================================================
-
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-
-  always #1.5 clk = !clk;
-
-  always @(negedge clk) begin
-    cycle++;
-  end
-
-  cist_ctl_if ctl_link ();
-  cist_desc_if desc_link ();
-  cist_fetch_if fetch_link ();
-  cist_ringctl_if ring_link ();
-  cist_fm_if fm_link ();
-  cist_verdict_if verdict_link ();
-  cist_log_if log_link ();
-  cist_clstat_if clstat[NUM_CLUSTERS] ();
-
-  cist_sequencer #(
-      .NUM_CLUSTERS(NUM_CLUSTERS)
-  ) u_sequencer (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .ctl   (ctl_link),
-      .desc  (desc_link),
-      .fetch (fetch_link),
-      .ring  (ring_link),
-      .fm    (fm_link),
-      .clstat(clstat)
-  );
-
-  cist_fault_mgr #(
-      .NUM_CLUSTERS(NUM_CLUSTERS)
-  ) u_fault_mgr (
-      .clk_i  (clk),
-      .rst_ni (rst_n),
-      .verdict(verdict_link),
-      .fm     (fm_link),
-      .log    (log_link)
-  );
-
-  seq_fm_regs u_regs (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .ctl   (ctl_link),
-      .desc  (desc_link),
-      .log   (log_link)
-  );
 
   seq_fm_fetch u_fetch (
       .clk_i (clk),
@@ -205,10 +158,6 @@ module tb_seq_fm;
   // Helpers
   // ==========================================================================
 
-  task automatic wait_cycles(int n);
-    repeat (n) @(posedge clk);
-  endtask
-
   task automatic reset_all();
     rst_n <= 1'b0;
     ctl_link.test_en    = 1'b0;
@@ -243,26 +192,12 @@ module tb_seq_fm;
   endtask
 
   task automatic wait_closes(int n, int timeout, string what);
-    int waited = 0;
-    while ((closes_done < n) && (waited < timeout)) begin
-      @(posedge clk);
-      waited++;
-    end
-    if (closes_done < n) begin
-      fail($sformatf("%s: epoch did not close within %0d cycles", what, timeout));
-    end
+    wait_for(closes_done, n, timeout, what, "epoch did not close");
     @(posedge clk);
   endtask
 
   task automatic wait_opens(int n, int timeout, string what);
-    int waited = 0;
-    while ((opens_done < n) && (waited < timeout)) begin
-      @(posedge clk);
-      waited++;
-    end
-    if (opens_done < n) begin
-      fail($sformatf("%s: epoch did not open within %0d cycles", what, timeout));
-    end
+    wait_for(opens_done, n, timeout, what, "epoch did not open");
   endtask
 
   task automatic wait_intake_empty(int timeout);
@@ -1229,14 +1164,7 @@ module tb_seq_fm;
     if (only inside {"all", "retry_full"}) phase_retry_full();
     if (only inside {"all", "abandon"}) phase_abandon();
 
-    if (errors == 0) begin
-      $display("PASS seq_fm");
-      $finish;
-    end else begin
-      $display("%0d errors", errors);
-      $display("FAIL seq_fm");
-      $fatal(1, "FAIL seq_fm");
-    end
+    finish_run("seq_fm");
   end
 
   initial begin
