@@ -77,3 +77,43 @@ task automatic set_instruction(logic [3:0] code, bit at_edge = 1'b0);
            "WIR captured %h, expected the current instruction %h", captured[3:0], instruction));
   instruction = code;
 endtask
+
+task automatic read_status(output logic [15:0] status);
+  logic [65:0] captured;
+  set_instruction(WIR_STATUS);
+  scan(1'b0, 16, '0, captured, 1'b0);
+  status = captured[15:0];
+endtask
+
+// ============================================================================
+// Image push
+// ============================================================================
+
+// Capture of one IMG_WORD scan. WSO then shows ACCEPTED for the token in
+// flight, which moves the position on or counts a refusal.
+task automatic push_capture(input bit in_flight, inout int unsigned position,
+                            inout int unsigned refusals);
+  @(negedge tb.wrck);
+  tb.wr_capture = 1'b1;
+  @(negedge tb.wrck);
+  tb.wr_capture = 1'b0;
+  if (in_flight) begin
+    if (tb.wso) position++;
+    else refusals++;
+  end
+endtask
+
+// Shift and update of one token after its capture
+task automatic push_shift(input logic [65:0] token, output logic [65:0] shifted_out);
+  tb.wr_shift = 1'b1;
+  for (int unsigned i = 0; i < 66; i++) begin
+    shifted_out[i] = tb.wso;
+    tb.wsi         = token[i];
+    @(negedge tb.wrck);
+  end
+  tb.wr_shift  = 1'b0;
+  tb.wr_update = 1'b1;
+  @(negedge tb.wrck);
+  tb.wr_update = 1'b0;
+  tb.wsi       = 1'b0;
+endtask

@@ -79,33 +79,18 @@ module t_close_wrapper_wait #(
   // ACCEPTED on WSO before the first shift, so a refused token is shifted in
   // again. The last scan stops after its capture.
   task automatic push(logic [65:0] list[$]);
-    int unsigned position = 0;
-    int unsigned refusals = 0;
-    bit          in_flight = 1'b0;
+    int unsigned        position = 0;
+    int unsigned        refusals = 0;
+    bit                 in_flight = 1'b0;
+    logic        [65:0] shifted_out;
 
     set_instruction(WIR_IMG_PUSH);
     forever begin
-      @(negedge tb.wrck);
-      tb.wr_capture = 1'b1;
-      @(negedge tb.wrck);
-      tb.wr_capture = 1'b0;
-      if (in_flight) begin
-        if (tb.wso) position++;
-        else refusals++;
-      end
+      push_capture(in_flight, position, refusals);
       if (position == list.size() || refusals > REFUSAL_LIMIT) break;
 
-      tb.wr_shift = 1'b1;
-      for (int unsigned i = 0; i < 66; i++) begin
-        tb.wsi = list[position][i];
-        @(negedge tb.wrck);
-      end
-      tb.wr_shift  = 1'b0;
-      tb.wr_update = 1'b1;
-      @(negedge tb.wrck);
-      tb.wr_update = 1'b0;
-      tb.wsi       = 1'b0;
-      in_flight    = 1'b1;
+      push_shift(list[position], shifted_out);
+      in_flight = 1'b1;
     end
     tb_check(refusals <= REFUSAL_LIMIT, $sformatf(
              "image push stopped after %0d refusals at token %0d", refusals, position));
@@ -116,13 +101,6 @@ module t_close_wrapper_wait #(
     tokens.push_back(sof_token());
     for (int unsigned w = 0; w < snippet.length / 8; w++) tokens.push_back(word_token(w));
     push(tokens);
-  endtask
-
-  task automatic read_wrapper_status(output logic [15:0] status);
-    logic [65:0] captured;
-    set_instruction(WIR_STATUS);
-    scan(1'b0, 16, '0, captured, 1'b0);
-    status = captured[15:0];
   endtask
 
   // ==========================================================================
@@ -136,7 +114,7 @@ module t_close_wrapper_wait #(
     tb.wrst_n   = 1'b1;
     instruction = WIR_BYPASS;
     start       = cycle;
-    do read_wrapper_status(status); while ((status & LINK_UP) == 0 && cycle - start < 2000);
+    do read_status(status); while ((status & LINK_UP) == 0 && cycle - start < 2000);
     tb_check((status & LINK_UP) != 0, $sformatf("wrapper STATUS %h, crossing not up", status));
   endtask
 
@@ -248,7 +226,7 @@ module t_close_wrapper_wait #(
     for (int unsigned w = 0; w < LEFTOVER_WORDS; w++)
       tokens.push_back(word_token(snippet.length / 8 - 1 - w));
     push(tokens);
-    read_wrapper_status(wrapper_status);
+    read_status(wrapper_status);
     tb_check((wrapper_status & DRAINED) == 0, $sformatf(
              "wrapper STATUS %h, the words pushed after the close have gone", wrapper_status));
 

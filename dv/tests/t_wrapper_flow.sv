@@ -108,13 +108,6 @@ module t_wrapper_flow #(
              "WBY under %s shifted out %b for %b", what, captured[8:0], pattern));
   endtask
 
-  task automatic read_status(output logic [15:0] status);
-    logic [65:0] captured;
-    set_instruction(WIR_STATUS);
-    scan(1'b0, 16, '0, captured, 1'b0);
-    status = captured[15:0];
-  endtask
-
   // Pushes the tokens of one image from the given position, a start of image
   // first. The capture of each IMG_WORD scan shows ACCEPTED on WSO before the
   // first shift, so the token shifted in is chosen there: the next one after an
@@ -131,14 +124,7 @@ module t_wrapper_flow #(
     refusals = 0;
     set_instruction(WIR_IMG_PUSH);
     forever begin
-      @(negedge tb.wrck);
-      tb.wr_capture = 1'b1;
-      @(negedge tb.wrck);
-      tb.wr_capture = 1'b0;
-      if (in_flight) begin
-        if (tb.wso) position++;
-        else refusals++;
-      end
+      push_capture(in_flight, position, refusals);
       if (position == total || refusals > REFUSAL_LIMIT || (stop_on_refusal && refusals > 0)) break;
 
       if (position == 0) begin
@@ -147,19 +133,9 @@ module t_wrapper_flow #(
         for (int i = 7; i >= 0; i--) word = {word[55:0], image[8*(position-1)+i]};
         token = {2'd1, word};
       end
-      tb.wr_shift = 1'b1;
-      for (int unsigned i = 0; i < 66; i++) begin
-        captured[i] = tb.wso;
-        tb.wsi      = token[i];
-        @(negedge tb.wrck);
-      end
+      push_shift(token, captured);
       tb_check((captured & PUSH_MGR_RESET) == '0, "MGR_RESET set during an image push");
-      tb.wr_shift  = 1'b0;
-      tb.wr_update = 1'b1;
-      @(negedge tb.wrck);
-      tb.wr_update = 1'b0;
-      tb.wsi       = 1'b0;
-      in_flight    = 1'b1;
+      in_flight = 1'b1;
     end
     tb_check(refusals <= REFUSAL_LIMIT, $sformatf(
              "image push stopped after %0d refusals at token %0d", refusals, position));

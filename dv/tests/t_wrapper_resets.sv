@@ -102,13 +102,6 @@ module t_wrapper_resets #(
              "serial read %h %s: %h, expected %h under mask %h", addr, what, data, expected, mask));
   endtask
 
-  task automatic read_status(output logic [15:0] status);
-    logic [65:0] captured;
-    set_instruction(WIR_STATUS);
-    scan(1'b0, 16, '0, captured, 1'b0);
-    status = captured[15:0];
-  endtask
-
   task automatic clear_sticky();
     logic [65:0] captured;
     set_instruction(WIR_STATUS);
@@ -144,20 +137,14 @@ module t_wrapper_resets #(
                              input int unsigned limit, input bit stop_on_refusal,
                              output int unsigned refusals);
     logic [65:0] token;
+    logic [65:0] shifted_out;
     logic [63:0] word;
     bit          in_flight = 1'b0;
 
     refusals = 0;
     set_instruction(WIR_IMG_PUSH);
     forever begin
-      @(negedge tb.wrck);
-      tb.wr_capture = 1'b1;
-      @(negedge tb.wrck);
-      tb.wr_capture = 1'b0;
-      if (in_flight) begin
-        if (tb.wso) position++;
-        else refusals++;
-      end
+      push_capture(in_flight, position, refusals);
       if (position == limit || refusals > POLL_LIMIT || (stop_on_refusal && refusals > 0)) break;
 
       if (position == 0) begin
@@ -166,17 +153,8 @@ module t_wrapper_resets #(
         for (int i = 7; i >= 0; i--) word = {word[55:0], image[8*(position-1)+i]};
         token = {2'd1, word};
       end
-      tb.wr_shift = 1'b1;
-      for (int unsigned i = 0; i < 66; i++) begin
-        tb.wsi = token[i];
-        @(negedge tb.wrck);
-      end
-      tb.wr_shift  = 1'b0;
-      tb.wr_update = 1'b1;
-      @(negedge tb.wrck);
-      tb.wr_update = 1'b0;
-      tb.wsi       = 1'b0;
-      in_flight    = 1'b1;
+      push_shift(token, shifted_out);
+      in_flight = 1'b1;
     end
     tb_check(refusals <= POLL_LIMIT, $sformatf(
              "image push stopped after %0d refusals at token %0d", refusals, position));
