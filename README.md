@@ -134,13 +134,14 @@ beside it, on the fixed seeds of the tests. Full-size runs use 16 clusters
 | Run-time stretch under bank contention | | 1.006 overall, 1.016 worst snippet | `make stretch` |
 | 4 KiB image, first R beat to last cluster claiming | about 530 cycles | 545 cycles | `make delivery` |
 | QUAR_SET and QUAR_CLR write to `disp_eligible_o`, idle ring, during a 4 KiB image and back to back | 24 cycles | 21 cycles (cluster 15) for both at 16 clusters, 7 at one cluster | `make cmd-latency` |
-| Clock, full size, slow corner, before layout | 333 MHz (3000 ps) | worst slack +268 ps on clk and +6,478 ps on wrck at ideal clocks, layout estimate met with 1 ps to spare | `make synth` |
+| Clock, full size, slow corner, before layout | 333 MHz (3000 ps) | worst slack +598 ps on clk and +2,769 ps on wrck at ideal clocks, layout estimate met with 1 ps to spare | `make synth` |
 | Clock of every unit after layout, WC and BC corners | 3000 ps on clk, 10,000 ps on wrck | no negative setup or hold slack, with every link between two units given one period (table under Layout) | `make pnr` |
-| Area, full size | | 919,193 cells, 192,425 flops, 133 macros, 250,759 um2 | `make synth` |
+| Area, full size | | 913,489 cells, 192,494 flops, 133 macros, 250,420 um2 | `make synth` |
 
-Synthesis does not repeat its slack exactly. Two runs of `make synth` on this
-RTL, one before the last change of the wrapper crossing, gave +574 ps and
-+268 ps on clk.
+Synthesis does not repeat its slack exactly, and runs of `make synth` on
+nearly the same RTL have given between +268 ps and +598 ps on clk. The wrck
+slack is that of the one-period bound on the paths between the two clocks
+(Layout).
 
 A core does not run a snippet whose pass it has already given (specification,
 section 9.2). The testbench queues the jobs of each core, so a busy period has
@@ -150,28 +151,24 @@ runs of the model draw busy periods from such a queue and come within 1% of
 the measured 99% point. The analytic chain keeps exponential ones and is
 optimistic.
 
-The abort, job-loss, coverage, stretch and campaign runs were compiled before
-the last change of the wrapper crossing. They hold the wrapper in reset
-throughout, so that change does not reach them.
-
 ## Area
 
 The table below gives the cells, flops and macros of each unit in the
 full-size design, from the unit table of `make synth`, with what the flops
-hold. The top level adds about 71,000 cells of glue and no flops.
+hold. The top level adds about 106,000 cells outside the units and no flops.
 
 | Unit | Instances | Cells each | Flops each | Macros each | Where the flops are |
 |---|---|---|---|---|---|
-| `cist_core_slice` | 64 | 10,279 | 2,382 | 1 (128 x 64 scratch) | MISR with its input stage 569, two read engines 2 x 373 (four-entry response queue and issue register), two line buffers 2 x 274, write engine 297, header copy 94, isolation 76, boot address 40 |
-| `cist_cluster_tester` | 16 | 7,499 | 1,924 | 4 (64 x 256 banks) | ring stop 909 (row assembly 256, four verdict entries of 128), scheduler with both headers and the passes held per core, four verdict builders of 133, arbiters |
-| `cist_regfile` | 1 | 15,021 | 3,452 | 1 (256 x 128 descriptors) | rotation table 2,048 (256 x 8), descriptor status 768 and written flags 256, configuration 191 |
-| `cist_fault_mgr` | 1 | 9,477 | 2,634 | 2 (256 x 64 pass maps) | syndrome log 2,048 (16 x 128), retry-queued flags 256, retry queue 141, verdict stage 128 |
-| `cist_ring_head` | 1 | 3,913 | 1,238 | 0 | verdict intake FIFO 1,024 (8 x 128), need mask, flit and signature stages |
-| `cist_lib_fetch` | 1 | 3,797 | 726 | 2 (rate FIFO) | three 128-bit beat stages 384, CRC, burst and wrapper framing state |
-| `cist_wrapper` | 1 | 1,983 | 641 | 0 | register crossing, image FIFO, synchronizers, TAP |
-| `cist_sequencer` | 1 | 1,673 | 487 | 0 | descriptor copy, passed and need masks, quarantine mirror, window, deadline and epoch counters |
+| `cist_core_slice` | 64 | 10,231 | 2,382 | 1 (128 x 64 scratch) | MISR with its input stage 569, two read engines 2 x 373 (four-entry response queue and issue register), two line buffers 2 x 274, write engine 297, header copy 94, isolation 76, boot address 40 |
+| `cist_cluster_tester` | 16 | 7,338 | 1,928 | 4 (64 x 256 banks) | ring stop 909 (row assembly 256, four verdict entries of 128), scheduler with both headers and the passes held per core, four verdict builders of 134, arbiters |
+| `cist_regfile` | 1 | 14,947 | 3,452 | 1 (256 x 128 descriptors) | rotation table 2,048 (256 x 8), descriptor status 768 and written flags 256, configuration 191 |
+| `cist_fault_mgr` | 1 | 9,164 | 2,634 | 2 (256 x 64 pass maps) | syndrome log 2,048 (16 x 128), retry-queued flags 256, retry queue 141, verdict stage 128 |
+| `cist_ring_head` | 1 | 3,813 | 1,238 | 0 | verdict intake FIFO 1,024 (8 x 128), need mask, flit and signature stages |
+| `cist_lib_fetch` | 1 | 3,803 | 729 | 2 (rate FIFO) | three 128-bit beat stages 384, CRC, burst and wrapper framing state |
+| `cist_wrapper` | 1 | 2,036 | 642 | 0 | register crossing, image FIFO, synchronizers, TAP |
+| `cist_sequencer` | 1 | 1,691 | 488 | 0 | descriptor copy, passed and need masks, quarantine mirror, window, deadline and epoch counters |
 
-In all, 919,193 cells, 192,425 flops, 133 macros and 250,759 um2. The
+In all, 913,489 cells, 192,494 flops, 133 macros and 250,420 um2. The
 cluster tester returns a buffer row straight from the bank RAM to the line
 buffer of the core port, which saves the 2,048 flops per cluster that held
 the row for one more cycle. Four other cuts were tried and are not in the
@@ -203,8 +200,18 @@ tester or the image handshake through the library fetch and the ring head, the
 arrival is later at each unit along the chain, so that all of them share one
 period. Every port has a minimum delay of 50 ps. These delays are counted from
 the clock at the neighbouring registers, so they are set on virtual clocks
-that follow the unit's clock tree. The only timing exception is the
-asynchronous grouping of `clk` and `wrck`.
+that follow the unit's clock tree.
+
+The timing exceptions are at the crossing between `clk` and `wrck`. Every
+path between the two domains, ports included, has a maximum delay of one
+`clk` period (3000 ps) without clock latency, and no hold check. This bounds
+the FIFO slots that the `clk` side reads without a flop, the Gray pointers,
+the held request fields and the access result. The sign-off table of the
+wrapper gives the worst slack of these bounds and the widest spread of
+arrival over the bits of each Gray pointer at its first synchroniser stage,
+which must stay under one `clk` period. `wso_o` is timed against the falling
+edge of `wrck`, where the tester samples it, with 20% of the period outside
+the unit. `syn/cist_top.sdc` sets the same bounds for synthesis.
 
 Each unit's files are in `build/pnr/<unit>/`, with the routed netlist in
 `results/asap7/<unit>/base/6_final.v`. The table below gives the figures of
@@ -215,20 +222,21 @@ power grid via placed and no net touching another in extraction.
 
 | Unit | Cells | Macros | Area (um2) | Utilisation | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Unrouted nets |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `cist_core_slice` | 13,410 | 1 | 2,075 | 51.9% | 222.1 | 20.3 | 464.5 | 22.1 | 0 | 0 |
-| `cist_cluster_tester` | 17,250 | 4 | 8,302 | 47.4% | 267.2 | 30.5 | 505.2 | 6.7 | 0 | 0 |
+| `cist_core_slice` | 13,343 | 1 | 2,060 | 51.5% | 269.0 | 12.7 | 468.0 | 26.0 | 0 | 0 |
+| `cist_cluster_tester` | 17,860 | 4 | 8,368 | 47.7% | 295.0 | 44.2 | 509.3 | 13.1 | 0 | 0 |
 | `cist_regfile` | 17,670 | 1 | 3,811 | 47.1% | 559.6 | 48.8 | 657.0 | 17.7 | 0 | 0 |
-| `cist_sequencer` | 2,891 | 0 | 348 | 54.9% | 364.3 | 22.5 | 464.0 | 35.9 | 0 | 0 |
-| `cist_lib_fetch` | 3,928 | 2 | 999 | 47.8% | 242.8 | 26.3 | 389.8 | 12.4 | 0 | 0 |
+| `cist_sequencer` | 2,854 | 0 | 348 | 54.8% | 382.6 | 23.8 | 469.8 | 32.2 | 0 | 0 |
+| `cist_lib_fetch` | 4,006 | 2 | 1,002 | 47.9% | 248.0 | 29.1 | 398.0 | 9.7 | 0 | 0 |
 | `cist_ring_head` | 5,145 | 0 | 715 | 49.9% | 317.2 | 18.1 | 428.3 | 41.9 | 0 | 0 |
 | `cist_fault_mgr` | 11,222 | 2 | 2,980 | 46.9% | 221.4 | 45.5 | 350.0 | 28.6 | 0 | 0 |
-| `cist_wrapper` | 2,312 | 0 | 335 | 48.6% | 209.9 | 38.5 | 368.1 | 28.3 | 0 | 0 |
+| `cist_wrapper` | 2,378 | 0 | 338 | 48.8% | 212.8 | 38.8 | 366.1 | 28.6 | 0 | 0 |
 
 Cells include the buffers of the layout and leave out fillers and taps. A
-unit took 2 to 4 minutes on three cores, and the whole of `make pnr` about
-28 minutes. The read return of the snippet buffer needs no register under
-these budgets. At the slow corner the cluster tester meets its 30% with
-311 ps to spare and the core slice its 70% with 1,225 ps.
+unit took 2 to 5 minutes on three cores, and the whole of `make pnr` about
+37 minutes with other jobs on the machine. The read return of the snippet
+buffer needs no register under these budgets. The bounds on the crossing of
+`cist_wrapper` are met with 848 ps to spare over both corners, on 163
+endpoints, and the widest spread over the bits of a Gray pointer is 51 ps.
 
 The bank macros of `cist_cluster_tester` are kept one halo inside the core
 and then moved onto the 5.4 um pitch of the M5 power straps
@@ -249,19 +257,21 @@ commit logs of the project's own RV64IM snippets and carry four injectable
 faults, a dispatcher model issues seeded jobs, a DRAM model adds latency and
 read errors, and network sinks flag any transfer of a granted core. Golden
 signatures come from the commit logs through the reference model
-(`dv/ref/cist_ref_pkg.sv`), never from the RTL. Every test runs in the
-simulator and in Verilator at one cluster, on fixed seeds, with the bound
+(`dv/ref/cist_ref_pkg.sv`), never from the RTL. The APB host drives random
+PWDATA in the setup phase and wait states of every read. Every test runs in
+the simulator and in Verilator at one cluster, on fixed seeds, with the bound
 checkers on. Full-size runs use the simulator. The results below are those
 of the release RTL.
 
 | Check | Result | Make target |
 |---|---|---|
 | Unit tests of register file, sequencer with fault manager, library fetch, ring head, cluster tester, core slice and wrapper | pass | `make test` |
-| Top-level tests at one cluster (smoke, pass-through, AXI latency, image errors, resets, aborts, rotation, the grant in the rotate cycle, epochs, faults, wrapper, targets, quarantine command latency) | pass | `make test` |
+| Top-level tests at one cluster (smoke, pass-through, AXI latency, image errors, resets and resets of one cycle, aborts, rotation, the grant in the rotate cycle, epochs, the epoch tag coming round, a close while a wrapper image is awaited, faults, QUAR_CLR of a claimed core, wrapper, targets, quarantine command latency) | pass | `make test` |
 | Top-level tests of `dv/tb/tb.mk` at 16 clusters (smoke, pass-through, AXI latency, image errors, first cycle after reset, image delivery, aborts, faults) | 8 of 8 pass. `t_passthru` waits for its epoch up to 19.3 M cycles, the coverage model's 99.9th percentile of the time to the last pair (`make stoch-passthru`) plus 10%, and its epoch closed complete after 3,810,720 cycles with all 384 pairs passed | `make test-full` |
+| `t_short_resets`, `t_tag_wrap` and `t_quar_clr_claimed` at 16 clusters | pass | `make full-t_short_resets`, `full-t_tag_wrap`, `full-t_quar_clr_claimed` |
 | Fault campaign at 16 clusters: 16 permanent faults (4 of each kind) under 70% load | all 16 quarantined in their first epoch, none in the fault-free run | `make campaign` |
 | Formal proofs (ownership, abort bound, slot accounting, FIFOs, exactly-once recording, wrapper crossing) | 30 of 30 pass (19 proofs, cover and reach checks, 10 simulation runs of the same properties). The token order through the wrapper crossing is proved by k-induction with invariants on its pointers and handshake. The search that reaches the fault manager's recording path runs on a 16-entry library, whose pass map clears take 16 cycles instead of 256, and breaks its assertion at step 37 | `make formal` |
-| Line and branch coverage of the manager's RTL in Verilator, unit and one-cluster top-level tests | 99.8% of lines, 99.2% of branches, 77 of 77 cover points | `make coverage` |
+| Line and branch coverage of the manager's RTL in Verilator, unit and one-cluster top-level tests | 99.9% of lines (2,042 of 2,044), 99.5% of branches (916 of 921), 77 of 77 cover points | `make coverage` |
 | Mutants (36 deliberate test bugs, 6 of them in the wrapper) | 33 killed, 3 proved equivalent (m22, m35, m36), none waived | `make mutants`, `make mutant-eqv-m35`, `make mutant-eqv-m36` |
 | Murphi models of the claim protocol and the buffer handoff | pass, with every switched-off rule failing as expected | `make model` |
 | Equivalence of each unit's routed netlist with its RTL, 8 units at the 16-cluster parameters | 8 of 8 equivalent, on the layouts of the table under Layout | `make pnr-eqv` in `make pnr` |
@@ -401,17 +411,16 @@ target beside it.
 | Compression throughput at divider 1 with the output ready | one beat per cycle | 1.000 beats per cycle in and out | `make lbist-throughput` |
 | Test cubes encoded, care bits up to half of the injected bits, 8 to 15 initialisation beats | | 21 of 22 (the other system is inconsistent), 1,651 care bits confirmed in the chains | `make lbist-cmp-cube` |
 | Longest bypass load | 65,552 pulses | 65,552 pulses, unload matches the model | `make lbist-byp-long` |
-| Clock at the default size, slow corner, before layout | 333 MHz (3000 ps) | worst slack +460 ps at ideal clocks, layout estimate met with 410 ps to spare | `make synth-lbist` |
+| Clock at the default size, slow corner, before layout | 333 MHz (3000 ps) | worst slack +699 ps at ideal clocks, layout estimate met with 672 ps to spare | `make synth-lbist` |
 | Clock after layout, WC and BC corners | 3000 ps | no negative setup or hold slack (table under Layout) | `make pnr-lbist` |
-| Area at the default size | about 2,500 flops, no RAM | 7,453 cells, 1,784 flops, no macros, 1,080 um2 before layout | `make synth-lbist` |
+| Area at the default size | about 2,500 flops, no RAM | 7,466 cells, 1,784 flops, no macros, 1,080 um2 before layout | `make synth-lbist` |
 
 The flops are mostly in the response path (the scan-out registers, the
 header, the MISR and a 9-entry snapshot FIFO) and in the register file
-(seeds, golden signature and chain mask). Synthesis with the partition clocks
-of the layout's constraints reports less slack than the earlier run at
-ideal clocks on the same RTL (+1,085 ps), because the synchronous resets and
-the partition ports now meet the generated clocks' latency, and it still
-trades slack for area on a clock this loose.
+(seeds, golden signature and chain mask). Synthesis reads the layout's
+constraints, so the synchronous resets and the partition ports meet the
+latency of the generated partition clocks, and it trades slack for area on a
+clock this loose.
 
 ### Layout
 
@@ -440,16 +449,15 @@ another in extraction.
 
 | Block | Cells | Macros | Area (um2) | Utilisation | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Unrouted nets |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `cist_lbist_top` | 8,110 | 0 | 1,133 | 47.7% | 1,335.3 | 40.6 | 1,554.5 | 35.2 | 0 | 0 |
+| `cist_lbist_top` | 8,115 | 0 | 1,137 | 47.8% | 1,327.3 | 39.5 | 1,551.2 | 35.3 | 0 | 0 |
 
-The layout took about three minutes on three cores, and the equivalence
-check seven seconds. `make pnr` lays out both blocks, but the manager's
-units, whose RTL did not change, were not laid out again for this table.
-Their table is the one under Layout above. The hold slack at `scan_in_o`
-against the partition clocks is 107 ps at WC and 76 ps at BC. The
-partition's own clock tree beyond `part_clk_o` is not part of the layout, so
-its insertion delay must stay within that margin where the partition is
-integrated.
+The layout took about two minutes on three cores, and the equivalence check
+three seconds. The table comes from the same run of `make pnr` as the
+manager's table under Layout above. The hold slack at `scan_in_o` against
+the partition clocks is at least the table's worst hold slack, 39.5 ps at WC
+and 35.3 ps at BC. The partition's own clock tree beyond `part_clk_o` is not
+part of the layout, so its insertion delay must stay within that margin where
+the partition is integrated.
 
 ### Verification
 
@@ -505,10 +513,16 @@ do not meet, or have not shown, is listed below.
 
 | Item | Reason |
 |---|---|
-| Area above the plan | one cluster with its four cores is about 48,600 cells against the plan's 45,000. The core slice holds two 32-byte line buffers and a registered header copy, and keeping register polarity adds an inverter after every flop. The cuts tried and left out are listed under Area |
+| Area above the plan | one cluster with its four cores is about 48,300 cells against the plan's 45,000. The core slice holds two 32-byte line buffers and a registered header copy, and keeping register polarity adds an inverter after every flop. The cuts tried and left out are listed under Area |
 | Analytic coverage model | the chain assumes exponential busy periods and predicts the 99% point earlier than measured. The Monte Carlo runs queue the jobs as the testbench does and are the prediction given above |
 | Loose cycle limits | the image builder sets 8 cycles per retired instruction plus 4000, where the slowest shared run took 4.8 cycles per retired instruction (`make stretch`), which delays hang detection |
-| Testbench shortcuts | the core model finds its snippet by reading header word 0, and the job-loss test writes into the dispatcher model to replay one trace |
+| Testbench shortcuts | the core model finds its snippet by reading header word 0, the job-loss test writes into the dispatcher model to replay one trace, and `t_short_resets` times its manager resets from a snippet buffer port inside the cluster tester, so it cannot run on a netlist |
+| Tag wrap with moved windows | `t_tag_wrap` keeps TEST_BASE and SCR_BASE fixed, because the core model checks boot addresses and trace PCs against one TEST_BASE. It shows that no core runs the old image, so a moved window cannot reach a run |
+| Ready buffer freed at an open | the cluster frees a ready buffer at EPOCH_OPEN when its tag differs from the new one. This is safe because the sequencer never opens twice without a close and never streams before its open command has gone round the ring, which was read from the sequencer and is not checked by an assertion or proof |
+| Behaviour without cover points | a close that abandons a wrapper fetch, a held QUAR_CLR and a close with a core bound are reached by their unit and top-level tests, but no cover point of `make coverage` counts them |
+| Crossing skew figure | the spread over the bits of a Gray pointer is taken from the launching clock pin without clock latency, and from the latest arrival of each bit, because the crossing has no hold check |
+| Command latency test | `t_cmd_latency` writes QUAR_SET and QUAR_CLR back to back only in runs of one kind, and shows the ring busy by the image fetch at the ports rather than by the flits |
+| Short resets in Verilator | before the subsystem checkers were mended, a one-cycle `rst_ni` driven from a rising edge made six of their assertions fire in the simulator but none in Verilator, and the cause was not found. Of the 20 assertions mended for it, 14 were mended by reading and were not seen to fire on legal input |
 | Subsystem X cells in Verilator | Verilator has no unknown value, so an unmasked X cell is a random bit there and the check that it corrupts the signature or the output beat only has force in the simulator |
 | Subsystem tests at the smallest size | `t_lbist_signature`, `t_lbist_registers`, `t_lbist_resets`, `t_lbist_snapshots`, `t_cmp_stalls` and `t_byp_stuck` also run at 16 chains, four channels and one domain. The other top-level tests, among them the abort, pop and late-grant tests, run at the default size only |
 | Subsystem equivalence with x as any value | the routed netlist is proved equal with each x of the RTL taken as any value. The x that the job reports in the RTL lie at the defaults of complete case statements and where the snapshot and output FIFOs index past their last slot, which the FIFO proofs show their pointers never reach, but the job itself does not show them unreachable. With x kept as a value of its own the equivalence job gave no answer in 900 s |
