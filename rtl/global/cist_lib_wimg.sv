@@ -41,6 +41,7 @@ module cist_lib_wimg
   logic                 cut_q;
   logic                 good_q;
   logic                 abandoned_q;
+  logic                 offered_q;
   logic                 take_word;
 
   // ==========================================================================
@@ -51,17 +52,29 @@ module cist_lib_wimg
   // belong to an older image and are dropped. A start marker inside an image
   // ends it bad and is left for the next fetch. Once abandoned, no token is
   // taken, so what the tester pushes after a close waits for the next fetch.
+  // A word already offered to the ring head stays offered until it is taken,
+  // because a valid word must not be withdrawn, and the abandon waits for it.
   always_comb begin
     unique case (state_q)
       ST_WAIT_SOF: wimg.ready = !abandon_i;
-      ST_TAKE:     wimg.ready = !abandon_i && (wimg.cut || (!wimg.sof && out_ready_i));
+      ST_TAKE:     wimg.ready = abandon_i ? (offered_q && out_ready_i)
+                                          : (wimg.cut || (!wimg.sof && out_ready_i));
       default:     wimg.ready = 1'b0;
     endcase
   end
 
-  assign out_valid_o = (state_q == ST_TAKE) && !abandon_i && wimg.valid && !wimg.sof && !wimg.cut;
+  assign out_valid_o = (state_q == ST_TAKE) && (!abandon_i || offered_q) && wimg.valid
+                       && !wimg.sof && !wimg.cut;
   assign out_data_o  = wimg.data;
   assign take_word   = out_valid_o && out_ready_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      offered_q <= 1'b0;
+    end else begin
+      offered_q <= out_valid_o && !out_ready_i;
+    end
+  end
 
   // ==========================================================================
   // Control
@@ -96,9 +109,11 @@ module cist_lib_wimg
         end
         ST_TAKE: begin
           if (abandon_i) begin
-            state_q     <= ST_SETTLE;
-            cut_q       <= 1'b1;
-            abandoned_q <= 1'b1;
+            if (!offered_q || out_ready_i) begin
+              state_q     <= ST_SETTLE;
+              cut_q       <= 1'b1;
+              abandoned_q <= 1'b1;
+            end
           end else if (wimg.valid && (wimg.cut || wimg.sof)) begin
             state_q <= ST_SETTLE;
             cut_q   <= 1'b1;
