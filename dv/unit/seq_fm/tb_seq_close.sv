@@ -128,12 +128,13 @@ module tb_seq_close;
   bit          end_good      [        $];
   bit          end_exact     [        $];
   int          fetch_starts;
+  bit          ring_stall;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       img.ready <= 1'b0;
     end else begin
-      img.ready <= ($urandom_range(0, 3) != 0);
+      img.ready <= !ring_stall && ($urandom_range(0, 3) != 0);
       if (fetch_link.start_valid && fetch_link.start_ready) begin
         fetch_starts++;
       end
@@ -235,6 +236,7 @@ module tb_seq_close;
     end_exact.delete();
     tokens_taken = 0;
     fetch_starts = 0;
+    ring_stall   = 0;
     tb_epochs    = 0;
     closes_done  = 0;
     passes       = 0;
@@ -279,17 +281,25 @@ module tb_seq_close;
   // set the tester pushes a start and a few words of the awaited image before
   // the close, and the rest of it after. With push_early set the tester pushes
   // as soon as the close is requested, otherwise once the close is complete.
-  task automatic run_case(close_kind_e kind, bit after_sof, bit first_image, bit push_early);
+  // With offered set the ring head holds ready low, so the close finds the
+  // first word of the image offered, and takes it only after the close.
+  task automatic run_case(close_kind_e kind, bit after_sof, bit first_image, bit push_early,
+                          bit offered = 1'b0);
     string        what;
     int           images;
     int           pushed_after;
     int           left_before;
+    int           words_cut;
+    int           tokens_left;
     logic [MAX_CORES-1:0] row;
     desc_status_e status_before;
 
-    what = $sformatf("%s, %s, %s, %s", kind.name(), after_sof ? "after the sof" : "before the sof",
+    what = $sformatf("%s, %s, %s, %s%s", kind.name(), after_sof ? "after the sof" : "before the sof",
                      first_image ? "second image" : "first image",
-                     push_early ? "pushes at the close" : "pushes after the close");
+                     push_early ? "pushes at the close" : "pushes after the close",
+                     offered ? ", word offered" : "");
+    words_cut   = !after_sof ? 0 : offered ? 1 : WORDS_BEFORE_CLOSE;
+    tokens_left = !after_sof ? 0 : offered ? WORDS_BEFORE_CLOSE - 1 : 0;
     $display("[%0d] close %s", cycle, what);
     reset_all();
     images = first_image ? 1 : 0;
@@ -315,14 +325,17 @@ module tb_seq_close;
               first_image ? DESC_GOOD : DESC_NEW);
 
     if (after_sof) begin
+      ring_stall = offered;
       push_token(1'b1, 1'b0, '0);
       push_words(0, WORDS_BEFORE_CLOSE);
       left_before = 0;
-      while ((tokens.size() != 0) && (left_before < STEP_LIMIT)) begin
+      while ((offered ? !(img.valid && !img.last) : (tokens.size() != 0))
+             && (left_before < STEP_LIMIT)) begin
         @(posedge clk);
         left_before++;
       end
-      expect_eq({what, ": tokens taken before the close"}, tokens.size(), 0);
+      expect_eq({what, ": tokens taken before the close"}, tokens.size(), tokens_left + offered);
+      expect_eq({what, ": word offered before the close"}, img.valid, offered);
     end
     u_regs.clear_irqs();
 
@@ -339,6 +352,19 @@ module tb_seq_close;
     end
     if (!u_sequencer.close_req_q) begin
       fail({what, ": close not requested"});
+    end
+    if (offered) begin
+      wait_cycles(10);
+      expect_eq({what, ": offered word held over the close"}, img.valid && !img.last, 1);
+      expect_eq({what, ": offered word"}, img.data, image[0]);
+      ring_stall  = 0;
+      left_before = 0;
+      while ((tokens.size() > tokens_left) && (left_before < STEP_LIMIT)) begin
+        @(posedge clk);
+        left_before++;
+      end
+      wait_cycles(10);
+      expect_eq({what, ": tokens after the offered word"}, tokens.size(), tokens_left);
     end
 
     // The tester goes on: the rest of the cut image, then the next epoch's
@@ -358,8 +384,7 @@ module tb_seq_close;
     expect_eq({what, ": images ended"}, end_words.size(), images + 1);
     if (end_words.size() == images + 1) begin
       expect_eq({what, ": abandoned image ends bad"}, end_good[images], 0);
-      expect_eq({what, ": words of the abandoned image"}, end_words[images],
-                after_sof ? WORDS_BEFORE_CLOSE : 0);
+      expect_eq({what, ": words of the abandoned image"}, end_words[images], words_cut);
     end
     expect_eq({what, ": status kept"}, u_regs.desc_mem[SN_A].status, status_before);
     expect_eq({what, ": status writes"}, u_regs.status_writes[SN_A], images);
@@ -420,6 +445,8 @@ module tb_seq_close;
     run_case(CLOSE_TEST_EN, 1'b1, 1'b1, 1'b1);
     run_case(CLOSE_WRITE, 1'b0, 1'b0, 1'b0);
     run_case(CLOSE_DEADLINE, 1'b1, 1'b0, 1'b1);
+    run_case(CLOSE_WRITE, 1'b1, 1'b1, 1'b0, 1'b1);
+    run_case(CLOSE_DEADLINE, 1'b1, 1'b0, 1'b1, 1'b1);
 
     finish_run("seq_close");
   end
