@@ -138,7 +138,9 @@ are listed below.
   with the ``RST_PULSE`` value held before the reset. Its claim request falls
   within 48 cycles of the first reset cycle. No new claim request is raised
   until the manager reset has ended.
-* Quarantine and suspect state survive. ``disp_eligible_o`` does not change.
+* Quarantine and suspect state survive. ``disp_eligible_o`` does not change,
+  except where a QUAR_CLR held for a claim (section 6.5) acts as the aborted
+  claim ends.
 * Cores in pass-through are not affected. Their traffic continues.
 * The library fetch completes an AR that was presented before the reset and
   accepts and discards every read beat still owed by the network. It issues
@@ -333,7 +335,7 @@ fetch is listed below.
    all beats OKAY, CRC differs             CRC_ERR        ends bad, never run
    any beat with RRESP other than OKAY     AXI_ERR        ends bad, never run
    illegal descriptor                      BAD_DESC       ends bad, never run, no AXI traffic
-   wrapper image cut by a reset            AXI_ERR        ends bad, never run
+   wrapper image cut by a reset or sof     AXI_ERR        ends bad, never run
    wrapper image with a CRC mismatch       CRC_ERR        ends bad, never run
    wrapper image abandoned by a close      unchanged      ends bad, never run
    ======================================  =============  ===================================
@@ -410,9 +412,10 @@ newly written value ends in the first cycle after that write completes.
 In INIT the scratch RAM is filled, the template first and zeros after it, and
 the compactor is cleared. INIT lasts at least 130 cycles. In RUN the core
 executes the snippet from ``TEST_BASE + entry offset``. ``core_test_boot_o``
-is high and ``core_boot_addr_o`` holds that address from the second cycle of
-INIT until the claim leaves RELEASE or ABORT (it falls when the core reset is
-released, or on entry to FENCE).
+is high from the first cycle of INIT until the claim leaves RELEASE or ABORT
+(it falls when the core reset is released, or on entry to FENCE).
+``core_boot_addr_o`` holds that address from the second cycle of INIT for as
+long.
 
 RUN ends with a verdict as listed in section 8.4. In END the core reset is
 asserted, local read responses still owed are dropped and the verdict is
@@ -481,14 +484,15 @@ a core that is not claimed. For a claimed core, from the first cycle in which
 ``disp_claim_req_o[c]`` is high until grant is sampled low at the end of the
 claim (a fence claim included), the clear is held, so a verdict of that claim
 is classified with the state in force. Both are cleared on the edge that ends
-the claim. The core then leaves reset in pass-through and
-``disp_eligible_o[c]`` rises, never while grant is high. ``SUSPECT_CLR``
+the claim, and ``disp_eligible_o[c]`` rises then, never while grant is high.
+The claim passes that cycle in FENCE, so the core leaves reset in pass-through
+one cycle later than at the end of other claims. ``SUSPECT_CLR``
 takes effect at once, claimed or not. Quarantine survives a manager reset.
 
 QUAR_SET, QUAR_CLR and SUSPECT_CLR act when their ring command reaches the
-core's cluster, at most ``NUM_CLUSTERS + 8`` cycles after the write completes,
-and a held QUAR_CLR acts at the end of the claim. QUAR_LO, QUAR_HI and
-``disp_eligible_o`` change then.
+core's cluster, at most ``NUM_CLUSTERS + 8`` cycles after the write completes.
+QUAR_LO, QUAR_HI and ``disp_eligible_o`` change then, or for a held QUAR_CLR
+at the end of the claim.
 
 7 Core ports under test
 =======================
@@ -666,7 +670,7 @@ there is one and otherwise the next rotation table entry. The snippet must be
 enabled, its status NEW or GOOD, and its need mask not empty. The need mask is
 the set of cores below NUM_CORES that have not passed the snippet in this
 epoch and are not quarantined. A retry that fails this check is dropped and
-logged (RETRY_DROP).
+sets RETRY_DROP.
 
 An image is streamed only when every cluster reports its standby buffer free.
 After a rotate command, free reports are ignored until that command has come
@@ -783,7 +787,8 @@ The outcome of requests that meet on one resource is listed below.
    software and verdict quarantine of one core     both set the bit, one QUARANTINE interrupt
    QUAR_CLR while the core is claimed              takes effect at its release
    QUAR_SET while a QUAR_CLR is held               the later command wins, the core stays quarantined
-   SUSPECT_CLR while the core is claimed           takes effect at once, and the run is classified as not suspect
+   SUSPECT_CLR while the core is claimed           takes effect at once, later verdicts not suspect
+   verdict and command for one core in one cycle   verdict judged on the old state, its update wins
    verdict and APB read of one pass bitmap row     order free, the read returns either value
    two verdicts for one bitmap row                 applied in arrival order, both recorded
    first failure in the cycle of a retry pop       order free, queue judged before or after the pop
@@ -938,24 +943,26 @@ takes these rules as its own:
 * while it waits for a wrapper image it takes and drops every data word and
   every ``cut`` until a ``sof``,
 * after the ``sof`` it takes exactly the descriptor's length in words,
-* a ``cut`` before the last word ends the image bad.
+* a ``cut`` before the last word ends the image bad (AXI_ERR),
+* so does a ``sof`` before the last word, which is left for the next fetch.
 
 The library fetch awaits one wrapper image for every pick of section 9.2, in
 the order of the picks: retries first and then the rotation table in order,
 including a snippet picked again while its passes are still on their way. No
-port or register names the descriptor awaited, and an image pushed for
-another descriptor fails the CRC check and marks the awaited descriptor
-CRC_ERR. A tester that cannot predict the picks uses a one-entry rotation
-table and pushes its image again after each one taken, until the epoch
-closes.
+port or register names the descriptor awaited. An image pushed for another
+descriptor marks the awaited descriptor CRC_ERR, or AXI_ERR if it is shorter
+and a ``sof`` follows it. A tester that cannot predict the picks uses a
+one-entry rotation table and pushes its image again after each one taken,
+until the epoch closes.
 
 An epoch close abandons a fetch that waits for wrapper words (section 9.1).
-Within three ``clk_i`` cycles of the close the fetch stops taking tokens. The
-image ends bad with the words already taken, and the descriptor status is left
-as it was. Tokens that the tester pushes after the close stay in the crossing
-for the next fetch, which drops the rest of the abandoned image before its
-``sof``. The next epoch's image is therefore pushed once the close has
-completed.
+Within three ``clk_i`` cycles of the close the fetch stops taking tokens, once
+the ring has taken any word already offered to it. The image ends bad with the
+words already taken, and the descriptor status is left as it was. Tokens that
+the tester pushes after the close stay in the crossing, up to its five, and
+further pushes are refused until the next fetch starts. That fetch drops the
+rest of the abandoned image before its ``sof``. The next epoch's image is
+therefore pushed once the close has completed.
 
 12.6 Resets and the crossing
 ----------------------------
