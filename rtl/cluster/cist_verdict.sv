@@ -135,7 +135,8 @@ module cist_verdict
   // A QUAR_CLR for a claimed core is held until the release, so eligibility
   // never rises under grant and a failure in the claim still counts the old
   // state. A later QUAR_SET cancels it. A verdict in the same cycle as a
-  // command for this core is applied after it.
+  // command for this core is classified on the state before the command, and
+  // its update is applied after the command's.
   always_comb begin
     quar_d            = quar_q;
     suspect_valid_d   = suspect_valid_q;
