@@ -164,12 +164,12 @@ While ``rst_ni`` or ``sys_rst_ni`` is low, ``pready_o``, ``sin_ready_o`` and
 ``sout_valid_o`` are low, so no port accepts a transfer while the logic
 behind it is in reset. An APB access may start in the first cycle after
 reset ends and completes without wait states. A transfer that was in its setup
-or access phase during the reset completes after the reset with the reset
-values. ``pready_o`` stays low in the first cycle after the reset and rises in
-the second, and the transfer is performed or refused by the rules of section
-10.1 on the state then. A write to a locked register is therefore refused
-while the release of section 4.4 keeps STATUS.BUSY high. Stream ports accept
-beats again only in a new run.
+or access phase during the reset completes after the reset. ``pready_o`` stays
+low in the first cycle after the reset and rises in the second, and the
+transfer is performed or refused by the rules of section 10.1 on the state
+then. A write to a locked register is therefore refused while the release of
+section 4.4 keeps STATUS.BUSY high. Stream ports accept beats again only in a
+new run.
 
 4 Partition ownership
 =====================
