@@ -65,10 +65,10 @@ foreach scene [get_scenes *] {
 
 # Only a unit with the wrapper clock has a crossing. Every path between the
 # domains must end in a bound, never in a check of one clock against the
-# other. A Gray pointer's spread is the latest arrival of any of its bits at
-# the first synchronizer stage less the earliest, over rising and falling
-# edges, counted from the launching clock pin like the bound. Its limit is a
-# clk period, the shortest time between two steps of a pointer.
+# other. A Gray pointer's spread is taken over the latest arrivals of its
+# bits at the first synchronizer stage, rising and falling, as the largest
+# less the smallest, counted from the launching clock pin like the bound. Its
+# limit is a clk period, the shortest time between two steps of a pointer.
 proc crossing_ends {from to scene min_max} {
   find_timing_paths -from $from -to $to -path_delay $min_max -scenes $scene \
     -group_path_count 100000 -endpoint_path_count 1 -unique_paths_to_endpoint

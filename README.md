@@ -206,10 +206,10 @@ The timing exceptions are at the crossing between `clk` and `wrck`. Every
 path between the two domains, ports included, has a maximum delay of one
 `clk` period (3000 ps) without clock latency, and no hold check. This bounds
 the FIFO slots that the `clk` side reads without a flop, the Gray pointers,
-the held request fields and the access result. The sign-off table of the
-wrapper gives the worst slack of these bounds and the widest spread of
-arrival over the bits of each Gray pointer at its first synchroniser stage,
-which must stay under one `clk` period. `wso_o` is timed against the falling
+the held request fields and the access result. The sign-off table gives,
+for the wrapper, the worst slack of these bounds and the widest spread of the
+latest arrivals over the bits of a Gray pointer at its first synchroniser
+stage, which must stay under one `clk` period. `wso_o` is timed against the falling
 edge of `wrck`, where the tester samples it, with 20% of the period outside
 the unit. `syn/cist_top.sdc` sets the same bounds for synthesis.
 
@@ -220,16 +220,16 @@ is the worst over all endpoints, and the total negative slack was 0 ps at both
 corners for every unit. Every unit also has every data port delayed, every
 power grid via placed and no net touching another in extraction.
 
-| Unit | Cells | Macros | Area (um2) | Utilisation | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Unrouted nets |
-|---|---|---|---|---|---|---|---|---|---|---|
-| `cist_core_slice` | 13,343 | 1 | 2,060 | 51.5% | 269.0 | 12.7 | 468.0 | 26.0 | 0 | 0 |
-| `cist_cluster_tester` | 17,860 | 4 | 8,368 | 47.7% | 295.0 | 44.2 | 509.3 | 13.1 | 0 | 0 |
-| `cist_regfile` | 17,670 | 1 | 3,811 | 47.1% | 559.6 | 48.8 | 657.0 | 17.7 | 0 | 0 |
-| `cist_sequencer` | 2,854 | 0 | 348 | 54.8% | 382.6 | 23.8 | 469.8 | 32.2 | 0 | 0 |
-| `cist_lib_fetch` | 4,006 | 2 | 1,002 | 47.9% | 248.0 | 29.1 | 398.0 | 9.7 | 0 | 0 |
-| `cist_ring_head` | 5,145 | 0 | 715 | 49.9% | 317.2 | 18.1 | 428.3 | 41.9 | 0 | 0 |
-| `cist_fault_mgr` | 11,222 | 2 | 2,980 | 46.9% | 221.4 | 45.5 | 350.0 | 28.6 | 0 | 0 |
-| `cist_wrapper` | 2,378 | 0 | 338 | 48.8% | 212.8 | 38.8 | 366.1 | 28.6 | 0 | 0 |
+| Unit | Cells | Macros | Area (um2) | Utilisation | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Crossing (ps) | Pointer spread (ps) | DRC | Unrouted nets |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `cist_core_slice` | 13,343 | 1 | 2,060 | 51.5% | 269.0 | 12.7 | 468.0 | 26.0 | - | - | 0 | 0 |
+| `cist_cluster_tester` | 17,860 | 4 | 8,368 | 47.7% | 295.0 | 44.2 | 509.3 | 13.1 | - | - | 0 | 0 |
+| `cist_regfile` | 17,670 | 1 | 3,811 | 47.1% | 559.6 | 48.8 | 657.0 | 17.7 | - | - | 0 | 0 |
+| `cist_sequencer` | 2,854 | 0 | 348 | 54.8% | 382.6 | 23.8 | 469.8 | 32.2 | - | - | 0 | 0 |
+| `cist_lib_fetch` | 4,006 | 2 | 1,002 | 47.9% | 248.0 | 29.1 | 398.0 | 9.7 | - | - | 0 | 0 |
+| `cist_ring_head` | 5,145 | 0 | 715 | 49.9% | 317.2 | 18.1 | 428.3 | 41.9 | - | - | 0 | 0 |
+| `cist_fault_mgr` | 11,222 | 2 | 2,980 | 46.9% | 221.4 | 45.5 | 350.0 | 28.6 | - | - | 0 | 0 |
+| `cist_wrapper` | 2,378 | 0 | 338 | 48.8% | 212.8 | 38.8 | 366.1 | 28.6 | 848 | 51 | 0 | 0 |
 
 Cells include the buffers of the layout and leave out fillers and taps. A
 unit took 2 to 5 minutes on three cores, and the whole of `make pnr` about
@@ -448,7 +448,7 @@ port has both delays, every power grid via is placed and no net touches
 another in extraction.
 
 | Block | Cells | Macros | Area (um2) | Utilisation | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Unrouted nets |
-|---|---|---|---|---|---|---|---|---|---|---|
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `cist_lbist_top` | 8,115 | 0 | 1,137 | 47.8% | 1,327.3 | 39.5 | 1,551.2 | 35.3 | 0 | 0 |
 
 The layout took about two minutes on three cores, and the equivalence check
