@@ -18,6 +18,12 @@ module t_quar_clr_claimed #(
   // Network stall that keeps the fence claim in DRAIN, below DRAIN_LIMIT
   localparam longint unsigned DRAIN_STALL = 600;
   localparam longint unsigned NEVER = 64'd1_000_000_000;
+  // QUAR_CLR reaches the cluster within NUM_CLUSTERS + 8 cycles of its write
+  localparam int unsigned COMMAND_DELAY = NUM_CLUSTERS + 8;
+  // The long reset outlasts the abort and the release, the short one ends first
+  localparam int unsigned LONG_RESET = 200;
+  localparam int unsigned SHORT_RESET = 4;
+  localparam logic [NUM_CORES-1:0] OTHER_CORES = ~(NUM_CORES'(1) << FAULTY_CORE);
 
   localparam logic [31:0] QUARANTINE_BIT = 32'h1 << IRQ_QUARANTINE;
 
@@ -32,6 +38,7 @@ module t_quar_clr_claimed #(
   longint unsigned        start;
   longint unsigned        released_at;
   longint unsigned        rose_at;
+  int unsigned            reset_lengths  [$] = '{LONG_RESET, SHORT_RESET};
 
   // --------------------------------------------------------------------------
   // Eligibility of the faulty core while it is granted
@@ -45,6 +52,31 @@ module t_quar_clr_claimed #(
       if (granted_eligible == 1)
         tb_error($sformatf("core %0d: eligible while its grant is high", FAULTY_CORE));
     end
+  end
+
+  // --------------------------------------------------------------------------
+  // Eligibility of the other cores through a manager reset
+  // --------------------------------------------------------------------------
+  logic                   manager_q = 1'b1;
+  logic [NUM_CORES-1:0]   eligible_at_reset;
+  longint unsigned        reset_at;
+  int unsigned            others_changed;
+
+  always @(posedge tb.clk) begin
+    if (manager_q && !tb.mgr_rst_n) begin
+      reset_at          = cycle;
+      eligible_at_reset = tb.disp_eligible;
+    end
+    if (!tb.mgr_rst_n && ((tb.disp_eligible ^ eligible_at_reset) & OTHER_CORES) != '0) begin
+      others_changed++;
+      if (others_changed == 1)
+        tb_error($sformatf(
+                 "eligible %h in the manager reset, %h in its first cycle",
+                 tb.disp_eligible,
+                 eligible_at_reset
+                 ));
+    end
+    manager_q <= tb.mgr_rst_n;
   end
 
   // --------------------------------------------------------------------------
@@ -110,6 +142,101 @@ module t_quar_clr_claimed #(
              tb.core_test_boot[FAULTY_CORE],
              what
              ));
+  endtask
+
+  // The next failure of the core is classified FIRST
+  task automatic expect_first_failure(string what);
+    wait_until_boots(faulty.boots + 1);
+    wait_release(released_at);
+    tb.settle(int'(COMMAND_BOUND));
+    tb.apb.read(REG_LOG_STATUS, value);
+    tb.apb.read(REG_LOG_META, meta);
+    tb_check(value[7:0] == 8'd1 && meta[5:0] == 6'(FAULTY_CORE) &&
+                 meta[21:20] == cist_ref_pkg::CLASS_FIRST, $sformatf(
+             "%s: LOG_STATUS %h, LOG_META %h, expected a FIRST failure of core %0d",
+             what,
+             value,
+             meta,
+             FAULTY_CORE
+             ));
+  endtask
+
+  // Quarantines the core in its next run and writes QUAR_CLR, which the claim holds
+  task automatic hold_clear_in_run();
+    wait_until_boots(faulty.boots + 1);
+    tb.settle(20);
+    tb_check(in_run(), $sformatf("core %0d: not in RUN after its boot", FAULTY_CORE));
+    tb.quarantine_set(FAULTY_CORE);
+    wait_eligible(1'b0, "QUAR_SET");
+    watch_eligible = 1'b1;
+    tb.apb.write(REG_QUAR_CLR, FAULTY_CORE);
+    tb.settle(COMMAND_DELAY);
+    tb.apb.read(REG_QUAR_LO, value);
+    tb_check(value[FAULTY_CORE] && !tb.disp_eligible[FAULTY_CORE] && in_run(), $sformatf(
+             "core %0d: QUAR_LO %h, eligible %0d, in RUN %0d with QUAR_CLR held",
+             FAULTY_CORE,
+             value,
+             tb.disp_eligible[FAULTY_CORE],
+             in_run()
+             ));
+  endtask
+
+  // The reset aborts the claim, and the held clear acts as the claim ends
+  task automatic reset_with_clear_held(int unsigned length);
+    int unsigned     aborted_runs = faulty.aborted_runs;
+    longint unsigned request_fell_at;
+    longint unsigned reset_end;
+    string           what = $sformatf("a manager reset of %0d cycles", length);
+
+    tb.mgr_rst_n <= 1'b0;
+    fork
+      begin
+        tb.settle(length);
+        tb.mgr_rst_n <= 1'b1;
+      end
+      begin
+        start = cycle;
+        while (tb.disp_claim_req[FAULTY_CORE] && cycle - start < 4 * ABORT_LIMIT) tb.settle(1);
+        request_fell_at = cycle;
+        wait_release(released_at);
+        expect_rise_after_release(released_at, what);
+      end
+    join
+    reset_end = reset_at + length;
+    $display("%s from %0d: request fell at %0d, grant at %0d, eligible rose at %0d", what,
+             reset_at, request_fell_at, released_at, rose_at);
+    sb.manager_reset();
+    sb.model.quarantine_clear(FAULTY_CORE);
+
+    tb_check(request_fell_at - reset_at <= ABORT_LIMIT, $sformatf(
+             "core %0d: request fell %0d cycles after the manager reset began",
+             FAULTY_CORE,
+             request_fell_at - reset_at
+             ));
+    tb_check(faulty.aborted_runs == aborted_runs + 1, $sformatf(
+             "core %0d: run not aborted by %s", FAULTY_CORE, what));
+    tb_check(rose_at > released_at, $sformatf(
+             "core %0d: eligible at %0d, before grant was sampled low at %0d",
+             FAULTY_CORE,
+             rose_at,
+             released_at
+             ));
+    if (length == LONG_RESET)
+      tb_check(released_at < reset_end && rose_at <= reset_end, $sformatf(
+               "core %0d: grant low at %0d, eligible at %0d, reset ended at %0d",
+               FAULTY_CORE,
+               released_at,
+               rose_at,
+               reset_end
+               ));
+    else
+      tb_check(released_at > reset_end, $sformatf(
+               "core %0d: grant low at %0d, before the reset ended at %0d",
+               FAULTY_CORE,
+               released_at,
+               reset_end
+               ));
+    tb.check_quarantine();
   endtask
 
   // ==========================================================================
@@ -249,8 +376,32 @@ module t_quar_clr_claimed #(
     expect_rise_after_release(released_at, "the release of the fence claim");
     watch_eligible = 1'b0;
     tb.check_quarantine();
-    tb_check(granted_eligible == 0, $sformatf(
-             "core %0d: eligible in %0d cycles while granted", FAULTY_CORE, granted_eligible));
+
+    // ------------------------------------------------------------------------
+    // Manager reset while the clear is held
+    // ------------------------------------------------------------------------
+    // A first failure makes the core suspect, and its next run holds the
+    // clear. The next epoch starts after the reset and shows suspect cleared.
+    faulty.fault.kind = FAULT_STUCK;
+    tb.open_epoch();
+    expect_first_failure("before the manager resets");
+    foreach (reset_lengths[i]) begin
+      hold_clear_in_run();
+      reset_with_clear_held(reset_lengths[i]);
+      tb.configure(WINDOW);
+      foreach (order[j]) tb.install(order[j], order[j]);
+      tb.program_rotation(order);
+      tb.open_epoch();
+      expect_first_failure($sformatf("after a manager reset of %0d cycles", reset_lengths[i]));
+    end
+    tb.wait_epoch_closed(64'd1_500_000);
+    tb.check_results();
+    tb_check(granted_eligible == 0 && others_changed == 0, $sformatf(
+             "core %0d eligible in %0d granted cycles, other cores changed in %0d reset cycles",
+             FAULTY_CORE,
+             granted_eligible,
+             others_changed
+             ));
     tb.finish();
   end
 
