@@ -6,6 +6,7 @@ module cist_tb_apb
   import cist_tb_pkg::*;
 (
     input  logic        clk_i,
+    input  logic        rst_ni,
     output logic        psel_o,
     output logic        penable_o,
     output logic        pwrite_o,
@@ -35,7 +36,12 @@ module cist_tb_apb
   int unsigned            timeout = 5000;
   int unsigned            last_waits;
   longint unsigned        last_done;
+  bit                     last_dropped;
   int unsigned            max_waits;
+
+  // Off by default, so that a transfer waits through a reset of the block.
+  // A test sets it to have the host reset with the chip instead.
+  bit                     drop_on_reset = 1'b0;
 
   // --------------------------------------------------------------------------
   // Bus process
@@ -47,6 +53,7 @@ module cist_tb_apb
   int unsigned            completed;
   logic            [31:0] result_data        [int unsigned];
   bit                     result_error       [int unsigned];
+  bit                     result_dropped     [int unsigned];
   phase_e                 phase = PHASE_IDLE;
   int unsigned            waits;
 
@@ -74,29 +81,47 @@ module cist_tb_apb
     pstrb_o   <= request.write ? request.strb : 4'h0;
     pprot_o   <= 3'(issued);
     phase = PHASE_SETUP;
+    waits = 0;
     return 1;
   endfunction
 
+  function automatic void end_transfer(bit dropped);
+    completed++;
+    result_data[completed]    = dropped ? 32'h0 : prdata_i;
+    result_error[completed]   = !dropped && pslverr_i;
+    result_dropped[completed] = dropped;
+    last_waits                = waits;
+    last_done                 = cycle;
+  endfunction
+
+  // Host reset: the transfer in progress and every queued one end as dropped
+  function automatic void drop_all();
+    if (phase != PHASE_IDLE) end_transfer(1'b1);
+    while (requests.size() != 0) begin
+      void'(requests.pop_front());
+      end_transfer(1'b1);
+    end
+    psel_o    <= 1'b0;
+    penable_o <= 1'b0;
+    phase = PHASE_IDLE;
+  endfunction
+
   always @(posedge clk_i) begin
-    case (phase)
+    if (drop_on_reset && !rst_ni) drop_all();
+    else case (phase)
       PHASE_IDLE: void'(start_next());
 
       PHASE_SETUP: begin
         penable_o <= 1'b1;
         if (!pwrite_o) pwdata_o <= $urandom();
         phase = PHASE_ACCESS;
-        waits = 0;
       end
 
       default: begin
         if (pready_i || waits >= timeout) begin
           if (!pready_i)
             tb_error($sformatf("APB access of %h: no PREADY after %0d cycles", paddr_o, waits));
-          completed++;
-          result_data[completed]  = prdata_i;
-          result_error[completed] = pslverr_i;
-          last_waits              = waits;
-          last_done               = cycle;
+          end_transfer(1'b0);
           if (waits > max_waits) max_waits = waits;
           phase = PHASE_IDLE;
           if (!start_next()) begin
@@ -127,10 +152,12 @@ module cist_tb_apb
     issued++;
     ticket = issued;
     while (completed < ticket) @(posedge clk_i);
-    rdata  = result_data[ticket];
-    slverr = result_error[ticket];
+    rdata        = result_data[ticket];
+    slverr       = result_error[ticket];
+    last_dropped = result_dropped[ticket];
     result_data.delete(ticket);
     result_error.delete(ticket);
+    result_dropped.delete(ticket);
   endtask
 
   // --------------------------------------------------------------------------
@@ -141,6 +168,7 @@ module cist_tb_apb
     logic [31:0] unused_data;
     bit          slverr;
     transfer(1'b1, addr, data, strb, unused_data, slverr);
+    tb_check(!last_dropped, $sformatf("APB write %h <= %h dropped by a reset", addr, data));
     tb_check(slverr == expect_err, $sformatf(
              "APB write %h <= %h: PSLVERR %0d, expected %0d", addr, data, slverr, expect_err));
   endtask
@@ -148,6 +176,7 @@ module cist_tb_apb
   task automatic read(input logic [15:0] addr, output logic [31:0] data, input bit expect_err = 0);
     bit slverr;
     transfer(1'b0, addr, 32'h0, 4'h0, data, slverr);
+    tb_check(!last_dropped, $sformatf("APB read %h dropped by a reset", addr));
     tb_check(slverr == expect_err, $sformatf(
              "APB read %h: PSLVERR %0d, expected %0d", addr, slverr, expect_err));
   endtask

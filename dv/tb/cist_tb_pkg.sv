@@ -37,6 +37,7 @@ package cist_tb_pkg;
   localparam logic [15:0] REG_IRQ_ENABLE = 16'h0034;
   localparam logic [15:0] REG_ROT_LEN = 16'h0040;
   localparam logic [15:0] REG_EPOCH_COUNT = 16'h0044;
+  localparam logic [15:0] REG_VERSION = 16'h0048;
   localparam logic [15:0] REG_QUAR_LO = 16'h0050;
   localparam logic [15:0] REG_QUAR_HI = 16'h0054;
   localparam logic [15:0] REG_QUAR_SET = 16'h0058;
@@ -56,6 +57,7 @@ package cist_tb_pkg;
   localparam logic [15:0] REG_DESC = 16'h1000;
 
   localparam logic [31:0] ID_VALUE = 32'h4349_5354;
+  localparam logic [31:0] VERSION_VALUE = 32'h0000_0100;
 
   localparam logic [31:0] CTRL_TEST_EN = 32'h1;
   localparam logic [31:0] CTRL_EPOCH_AUTO = 32'h2;

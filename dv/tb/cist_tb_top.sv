@@ -375,6 +375,7 @@ module cist_tb_top
   // --------------------------------------------------------------------------
   cist_tb_apb apb (
       .clk_i(clk),
+      .rst_ni(sys_rst_n),
       .psel_o(apb_psel),
       .penable_o(apb_penable),
       .pwrite_o(apb_pwrite),
