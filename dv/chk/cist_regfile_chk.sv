@@ -116,7 +116,7 @@ module cist_regfile_chk
 
   // Requesters hold a transfer until it completes
   a_host_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) host_waiting |=> host_held);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && host_waiting |=> host_held);
 
   a_wrap_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && wrap_waiting |=> wrap_held);
