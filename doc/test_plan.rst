@@ -145,7 +145,8 @@ The top-level tests are listed below. All of them run with one cluster.
    ``t_tag_wrap``             no run on an image of an earlier epoch when the epoch tag comes round
    ``t_quar_clr_claimed``     QUAR_CLR during a run and during the drain of a fence claim
    ``t_cmd_latency``          latency of QUAR_SET, QUAR_CLR and SUSPECT_CLR
-   ``t_short_resets``         chip and manager resets of one cycle with cores claimed
+   ``t_short_resets``         chip and manager resets of one cycle with cores claimed, and chip
+                              resets of one cycle under an APB write
    =========================  ========================================================================
 
 The target measurements ``t_jobloss``, ``t_coverage`` and ``t_stretch`` run
@@ -196,10 +197,14 @@ FIRST again and then TRANSIENT, and never be quarantined.
 
 ``t_short_resets`` applies chip resets of one cycle with cores in RUN and in
 INIT, with the dispatcher's grants falling within the reset cycle or at its
-edge. It also applies manager resets of one cycle while a core is in INIT and
-a snippet buffer read port waits for its grant. After each reset the outputs
-and registers must hold their reset values and every claim must end. The
-test ends with a full epoch that every core passes.
+edge. Two more chip resets of one cycle meet an APB write to WINDOW_LEN in
+its setup phase and in its access phase. The testbench's host is then reset
+with the chip and drops the write. It also applies manager resets of one
+cycle while a core is in INIT and a snippet buffer read port waits for its
+grant. After each reset the outputs and registers must hold their reset
+values and every claim must end. After a dropped write, VERSION and a
+WINDOW_LEN written anew must read back as usual. The test ends with a full
+epoch that every core passes.
 
 ``t_rotate_bind`` races the grant of two cores against a window rotation.
 The dispatcher model holds every grant while the first window of an epoch is

@@ -1,5 +1,5 @@
 // ============================================================================
-// t_short_resets.sv : chip and manager resets of one cycle in mid-claim
+// t_short_resets.sv : chip and manager resets of one cycle in mid-claim or mid-transfer
 // ============================================================================
 
 module t_short_resets #(
@@ -10,6 +10,8 @@ module t_short_resets #(
   localparam int unsigned NUM_CORES = 4 * NUM_CLUSTERS;
   localparam int unsigned STATE_TIMEOUT = 200_000;
   localparam int unsigned MANAGER_RESETS = 3;
+  localparam logic [31:0] DROPPED_WINDOW = 32'd1234;
+  localparam logic [31:0] LATER_WINDOW = 32'd5000;
 
   typedef enum int {
     AT_INIT,
@@ -114,15 +116,59 @@ module t_short_resets #(
     tb.sys_rst_n <= 1'b1;
     @(negedge tb.clk);
     release tb.disp_claim_gnt;
+    after_chip_reset("a chip reset of one cycle");
+  endtask
+
+  task automatic after_chip_reset(string what);
     tb.check_reset_outputs();
     chip_resets++;
 
     foreach (tb.desc_used[i]) tb.desc_used[i] = 1'b0;
     sb.system_reset();
     tb.disp.restart_arrivals();
-    check_manager_registers("a chip reset of one cycle");
+    check_manager_registers(what);
     tb.check_quarantine();
     wait_claims_ended();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Chip reset of one cycle under an APB write
+  // --------------------------------------------------------------------------
+  // Here the host is reset with the chip, so it drops the write at the edge
+  // that samples the reset. The write must not land, and the next transfers
+  // must be answered as usual.
+  task automatic chip_reset_apb(bit access_phase);
+    string       phase = access_phase ? "access" : "setup";
+    logic [31:0] data;
+    bit          slverr;
+
+    tb.apb.drop_on_reset = 1'b1;
+    @(posedge tb.clk);
+    fork
+      tb.apb.transfer(1'b1, REG_WINDOW_LEN, DROPPED_WINDOW, 4'hF, data, slverr);
+      begin
+        // Setup phase in the cycle after the next edge
+        @(posedge tb.clk);
+        if (access_phase) @(posedge tb.clk);
+        tb.sys_rst_n <= 1'b0;
+        @(negedge tb.clk);
+        $display("%0d: chip reset of one cycle under an APB write in its %s phase", cycle, phase);
+        tb_check(tb.apb_psel && tb.apb_penable == access_phase && !tb.apb_pready, $sformatf(
+                 "APB PSEL %b, PENABLE %b, PREADY %b in the reset cycle, expected the %s phase",
+                 tb.apb_psel, tb.apb_penable, tb.apb_pready, phase));
+        @(posedge tb.clk);
+        tb.sys_rst_n <= 1'b1;
+        @(negedge tb.clk);
+        tb_check(!tb.apb_psel, "APB write still selected after the reset");
+      end
+    join
+    tb_check(tb.apb.last_dropped, {"APB write in its ", phase, " phase not dropped by the reset"});
+    tb.apb.drop_on_reset = 1'b0;
+
+    after_chip_reset({"a chip reset under an APB write in its ", phase, " phase"});
+    tb.apb.expect_read(REG_VERSION, VERSION_VALUE, 32'hFFFF_FFFF, "after the dropped write");
+    tb.apb.write(REG_WINDOW_LEN, LATER_WINDOW);
+    tb.apb.expect_read(REG_WINDOW_LEN, LATER_WINDOW, 32'hFFFF_FFFF, "after the dropped write");
   endtask
 
   // --------------------------------------------------------------------------
@@ -176,6 +222,8 @@ module t_short_resets #(
     chip_reset(AT_RUN, 1'b0);
     chip_reset(AT_INIT, 1'b1);
     chip_reset(AT_INIT, 1'b0);
+    chip_reset_apb(1'b0);
+    chip_reset_apb(1'b1);
     repeat (MANAGER_RESETS) manager_reset();
 
     // A full epoch after them
