@@ -68,17 +68,20 @@ fill it.
 
 ``unit-seq-fm`` also runs a second top, ``tb_seq_close``, in which the
 sequencer and the fault manager work with the real library fetch, fed by a
-stand-in of the wrapper crossing. Its ten cases reach a fetch that waits for
+stand-in of the wrapper crossing. Its twelve cases reach a fetch that waits for
 wrapper words, either as the first image of an epoch or as the snippet picked
 again after a first image has run. The epoch is then closed by
 CTRL.EPOCH_CLOSE, by a TEST_EN clear or by the deadline, before the ``sof``
-or after a ``sof`` and five words. The tester pushes the rest of the image
+or after a ``sof`` and five words. In two of the cases the ring head holds
+ready low, so the close finds the first word offered, and that word must stay
+offered until the ring takes it. The tester pushes the rest of the image
 and the next epoch's image either when the close is requested or once it is
 complete. Each case checks the items below.
 
 - The close completes within 3000 cycles.
-- The abandoned image ends bad with only the words taken before the close,
-  and no token pushed after the close is taken.
+- The abandoned image ends bad with only the words taken before the close
+  and the word offered at the close, and no token pushed after the close is
+  taken.
 - The descriptor keeps its status and is not written, IMAGE_BAD stays clear,
   and EPOCH_MISSED is set for the deadline alone.
 - The previous pass map row holds the closed epoch's passes.
@@ -143,7 +146,8 @@ The top-level tests are listed below. All of them run with one cluster.
    ``t_nowrapper``            the build with ``WRAPPER_EN = 0``
    ``t_close_wrapper_wait``   an epoch close while the library fetch waits for a wrapper image
    ``t_tag_wrap``             no run on an image of an earlier epoch when the epoch tag comes round
-   ``t_quar_clr_claimed``     QUAR_CLR during a run and during the drain of a fence claim
+   ``t_quar_clr_claimed``     QUAR_CLR during a run, during the drain of a fence claim and held
+                              across a manager reset
    ``t_cmd_latency``          latency of QUAR_SET, QUAR_CLR and SUSPECT_CLR
    ``t_short_resets``         chip and manager resets of one cycle with cores claimed, and chip
                               resets of one cycle under an APB write
@@ -182,7 +186,12 @@ runs the next snippet. The failure must be logged as PERMANENT with the
 QUARANTINE interrupt, eligibility must stay low while the core is granted, and
 quarantine and suspect state must clear at the release. A second case writes
 QUAR_CLR while a stalled network holds a fence claim in DRAIN, and the clear
-must wait for that claim's release as well.
+must wait for that claim's release as well. Two more cases hold a QUAR_CLR for
+a core in RUN and then reset the manager, for 200 cycles and for 4. The claim
+must be aborted within 48 cycles, eligibility must rise only after grant has
+been sampled low and no other core's eligibility may change in the reset.
+The core must then read as not quarantined, and its next failure must be
+logged FIRST.
 
 ``t_cmd_latency`` counts the edges from the completing edge of each QUAR_SET
 and QUAR_CLR write to the change of ``disp_eligible_o``, for one core in each
