@@ -20,6 +20,10 @@ module cist_lbist_stream_port_chk #(
     input logic [            31:0] pwdata_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                    pready_o,
+    // Only STATUS.FLUSHING is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [            31:0] prdata_o,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                    pslverr_o,
     input logic                    part_req_o,
     input logic                    part_gnt_i,
@@ -43,6 +47,7 @@ module cist_lbist_stream_port_chk #(
   localparam int GROUP = NUM_CHAINS / NUM_CHANNELS;
 
   localparam logic [11:0] ADDR_CMD = 12'h008;
+  localparam logic [11:0] ADDR_STATUS = 12'h00C;
   localparam logic [11:0] ADDR_MODE = 12'h010;
   localparam logic [11:0] ADDR_CHAIN_LEN = 12'h014;
   localparam logic [11:0] ADDR_PATTERN_COUNT = 12'h018;
@@ -52,6 +57,9 @@ module cist_lbist_stream_port_chk #(
 
   localparam logic [1:0] MODE_COMPRESSION = 2'd1;
   localparam logic [1:0] MODE_BYPASS = 2'd2;
+
+  localparam int STATUS_FLUSHING = 10;
+  localparam longint unsigned FLUSH_BOUND = 4;
 
   // ==========================================================================
   // Shadow of the run settings
@@ -291,6 +299,30 @@ module cist_lbist_stream_port_chk #(
   initial cycle = 0;
 
   // ==========================================================================
+  // Abort edges and STATUS.FLUSHING
+  // ==========================================================================
+  // A read returns STATUS as it stood in the cycle before the edge that
+  // completes it, so it is judged with the ports sampled at that edge. The
+  // age counts edges from t0 of the last flush or revoke.
+  logic            input_open_q;
+  logic            output_held_q;
+  logic            status_read;
+  logic            flushing_read;
+  longint unsigned flush_age;
+
+  assign status_read = psel_i && penable_i && pready_o && !pwrite_i && !pslverr_o
+      && paddr_i == ADDR_STATUS;
+  assign flushing_read = status_read && prdata_o[STATUS_FLUSHING];
+
+  always @(posedge clk_i) begin
+    input_open_q  <= sin_ready_o;
+    output_held_q <= sout_valid_o && !sout_ready_i;
+    if (!sys_rst_ni) flush_age <= FLUSH_BOUND + 1;
+    else if (flush || revoke_first) flush_age <= 1;
+    else if (flush_age <= FLUSH_BOUND) flush_age <= flush_age + 1;
+  end
+
+  // ==========================================================================
   // Pattern headers
   // ==========================================================================
   // The train length and domain mask of each compression pattern come from
@@ -423,6 +455,29 @@ module cist_lbist_stream_port_chk #(
     flushed |-> !sin_ready_o && !sout_valid_o)
   else $error("stream ready or valid high after an abort, revoke or reset");
 
+  // An abort completing at edge w closes the input from w + 1, while an
+  // output beat still offered at w may move at t0 = w + 1. A revoke sampled
+  // at w or before is the run's own cause, so it is left out.
+  a_abort_input_closed :
+  assert property (@(posedge clk_i) disable iff (!sys_rst_ni || !rst_ni)
+    abort_pending |-> !sin_ready_o)
+  else $error("input ready at the edge after an abort completed");
+
+  a_abort_output_last :
+  assert property (@(posedge clk_i) disable iff (!sys_rst_ni || !rst_ni)
+    abort_pending && output_held_q && !flushed && revoke_state == REVOKE_NONE |-> sout_valid_o)
+  else $error("output beat withdrawn at t0 of an abort");
+
+  a_flushing_quiet :
+  assert property (@(posedge clk_i) disable iff (!sys_rst_ni || !rst_ni)
+    flushing_read |-> !sin_ready_o && !sout_valid_o)
+  else $error("stream ready or valid high while STATUS.FLUSHING is high");
+
+  a_flushing_bound :
+  assert property (@(posedge clk_i) disable iff (!sys_rst_ni || !rst_ni)
+    flushing_read |-> flush_age <= FLUSH_BOUND)
+  else $error("STATUS.FLUSHING high %0d edges after t0 of the last flush", flush_age);
+
   a_outstanding :
   assert property (@(posedge clk_i) disable iff (!sys_rst_ni || !rst_ni)
     in_move |-> beats_in - beats_out < OUTPUT_DEPTH)
@@ -521,15 +576,24 @@ module cist_lbist_stream_port_chk #(
   logic input_gap;
   logic output_stall;
   logic flush_outstanding;
+  logic abort_open;
+  logic abort_taken;
+  logic abort_held;
   int   fifo_full_count;
   int   input_gap_count;
   int   output_stall_count;
   int   flush_outstanding_count;
+  int   abort_open_count;
+  int   abort_taken_count;
+  int   abort_held_count;
 
   assign fifo_full = sin_valid_i && beats_in - beats_out == OUTPUT_DEPTH;
   assign input_gap = sin_ready_o && !sin_valid_i;
   assign output_stall = sout_valid_o && !sout_ready_i;
   assign flush_outstanding = flush && streaming && beats_in > beats_out;
+  assign abort_open = abort_pending && input_open_q;
+  assign abort_taken = abort_pending && out_move;
+  assign abort_held = abort_pending && output_held_q && !sout_ready_i;
 
   c_fifo_full :
   cover property (@(posedge clk_i) disable iff (!sys_rst_ni || !rst_ni) fifo_full);
@@ -543,11 +607,23 @@ module cist_lbist_stream_port_chk #(
   c_flush_outstanding :
   cover property (@(posedge clk_i) disable iff (!sys_rst_ni) flush_outstanding);
 
+  c_abort_open :
+  cover property (@(posedge clk_i) disable iff (!sys_rst_ni || !rst_ni) abort_open);
+
+  c_abort_taken :
+  cover property (@(posedge clk_i) disable iff (!sys_rst_ni || !rst_ni) abort_taken);
+
+  c_abort_held :
+  cover property (@(posedge clk_i) disable iff (!sys_rst_ni || !rst_ni) abort_held);
+
   initial begin
     fifo_full_count         = 0;
     input_gap_count         = 0;
     output_stall_count      = 0;
     flush_outstanding_count = 0;
+    abort_open_count        = 0;
+    abort_taken_count       = 0;
+    abort_held_count        = 0;
   end
 
   always @(posedge clk_i) begin
@@ -556,6 +632,9 @@ module cist_lbist_stream_port_chk #(
       if (input_gap === 1'b1) input_gap_count <= input_gap_count + 1;
       if (output_stall === 1'b1) output_stall_count <= output_stall_count + 1;
       if (flush_outstanding === 1'b1) flush_outstanding_count <= flush_outstanding_count + 1;
+      if (abort_open === 1'b1) abort_open_count <= abort_open_count + 1;
+      if (abort_taken === 1'b1) abort_taken_count <= abort_taken_count + 1;
+      if (abort_held === 1'b1) abort_held_count <= abort_held_count + 1;
     end
   end
 
@@ -563,11 +642,14 @@ module cist_lbist_stream_port_chk #(
 
   final
     $display(
-        "stream cover: fifo_full %0d input_gap %0d output_stall %0d flush_outstanding %0d",
+        "stream cover: fifo_full %0d input_gap %0d output_stall %0d flush_outstanding %0d abort_open %0d abort_taken %0d abort_held %0d",
         fifo_full_count,
         input_gap_count,
         output_stall_count,
-        flush_outstanding_count
+        flush_outstanding_count,
+        abort_open_count,
+        abort_taken_count,
+        abort_held_count
     );
 
 endmodule
@@ -591,6 +673,7 @@ bind cist_lbist_top cist_lbist_stream_port_chk #(
     .paddr_i     (paddr_i),
     .pwdata_i    (pwdata_i),
     .pready_o    (pready_o),
+    .prdata_o    (prdata_o),
     .pslverr_o   (pslverr_o),
     .part_req_o  (part_req_o),
     .part_gnt_i  (part_gnt_i),
