@@ -527,7 +527,9 @@ it only before the run's last shift pulse. A revoke after that pulse falls
 within the release, the owed beats must still come out, and the run's count is
 checked. A revoke one pulse before the end is judged at the next edge, once the
 pulse at the revoke edge is known, and if that pulse was the last one the
-run's count is not checked.
+run's count is not checked. A STATUS read returns FLUSHING as it stood in the
+cycle before the read's completing edge, so the read is judged together with
+the ports sampled at that edge.
 
 The checker also checks every capture train of every mode. A capture window
 opens with the shift pulse at which scan enable falls and closes when scan
@@ -550,6 +552,11 @@ trains checked in full (``stream trains``). Its properties are listed below.
    a_ready_in_run          ready high only in a compression or bypass run, owned, once scan
                            enable has risen
    a_quiet_after_flush     ready and valid low after an abort, a revoke or ``rst_ni``
+   a_abort_input_closed    ready low at ``w + 1`` for an abort that completes at edge ``w``
+   a_abort_output_last     an output beat held at ``w`` still offered at ``t0 = w + 1`` when
+                           no revoke came first
+   a_flushing_quiet        ready and valid low at the edge of a STATUS read with FLUSHING high
+   a_flushing_bound        FLUSHING read high no later than ``t0 + 4`` of the last flush or revoke
    a_outstanding           an input beat accepted only with fewer than 6 beats outstanding
    a_no_stale_output       valid only while an input beat is outstanding
    a_output_latency        an output beat taken no earlier than its input edge plus 4
@@ -638,8 +645,12 @@ The compression and bypass tests are listed below. Each runs as the check
                            from its first beat. Then an abort after the last shift pulse with four output
                            beats owed: none of them offered, ABORTED without DONE, and again a new run. Then
                            a revoke mid-stream: ready and valid low from the edge after it, the beats taken
-                           before it equal to the model, REVOKED, and a new run. All in compression and in
-                           bypass mode
+                           before it equal to the model, REVOKED, and a new run. Then an abort at edge ``w``
+                           with an input beat accepted and an output beat offered at ``w``, the output held
+                           ready or not ready through ``t0``: ready low from ``w + 1``, valid high at
+                           ``w + 1`` and low from ``w + 2``, a beat taken at ``t0`` equal to the model, and
+                           STATUS read on alternate edges from ``w + 2`` or ``w + 3`` with FLUSHING high up
+                           to ``w + 3`` (``MEASURE abort_edges``). All in compression and in bypass mode
    ``t_cmp_reset``         ``rst_ni`` alone mid-stream, ready and valid low in and after the reset, registers
                            lost, then a new run equal to the model, in compression and in bypass mode
    ``t_cmp_modes``         LBIST, compression, bypass, compression, LBIST with a wrong golden and LBIST, each
@@ -664,11 +675,13 @@ revokes of ``t_cmp_abort`` and ``t_cmp_late_revoke``, and ``rst_ni`` in
 
 The stream port checker counts the cycles with a full output FIFO and valid
 high, with ready high and no beat offered, with an output beat held by the
-tester, and the flushes with beats outstanding. It prints the counts at the
-end of every run (``stream cover``), because only the coverage build counts
-cover properties. The stream cover points of the checker and of the cover
-modules of section 5 are listed below with the tests that hit them in
-``make coverage``.
+tester, the flushes with beats outstanding, and the aborts that find the input
+open, an output beat taken at ``t0`` or an output beat held. It prints the
+counts at the end of every run (``stream cover``), because only the coverage
+build counts cover properties. The stream cover points of the checker and of
+the cover modules of section 5 are listed below with the tests that hit them in
+``make coverage``. The hits of ``c_abort_open``, ``c_abort_taken`` and
+``c_abort_held`` are taken from the ``stream cover`` lines of the simulator.
 
 .. table:: Stream cover points
 
@@ -685,6 +698,11 @@ modules of section 5 are listed below with the tests that hit them in
    ``c_abort_drain``          abort after the last shift pulse with output beats owed   ``t_cmp_abort``
    ``c_abort_flush``          abort during a flush                                      ``t_cmp_abort_phases``
    ``c_flush_full``           flush with the output FIFO full                           ``t_cmp_abort``
+   ``c_abort_open``           input ready at the edge an abort completes                ``t_cmp_abort``,
+                                                                                        ``t_cmp_abort_phases``
+   ``c_abort_taken``          output beat taken at ``t0`` of an abort                   ``t_cmp_abort``,
+                                                                                        ``t_cmp_abort_phases``
+   ``c_abort_held``           output beat held through ``t0`` of an abort               ``t_cmp_abort``
    =========================  ========================================================  ===============================
 
 7.7 Results
