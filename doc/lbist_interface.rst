@@ -589,11 +589,11 @@ these modes.
 
 An abort or a revoked grant during a compression or bypass run flushes every
 beat in the pipeline and the output FIFO. From ``t0`` of section 4.4
-(edge ``w`` for an abort) ``sin_ready_o`` and ``sout_valid_o`` are low until
-the flush is done, at most 4 cycles later, and STATUS.FLUSHING is high
-meanwhile, so the tester's next pattern set starts aligned. A beat that moves
-at edge ``t0`` itself is the last one of the old run. A START is refused
-while STATUS.FLUSHING is high.
+``sin_ready_o`` and ``sout_valid_o`` are low until the flush is done, at most
+4 cycles later, and STATUS.FLUSHING is high meanwhile, so the tester's next
+pattern set starts aligned. For an abort ``sin_ready_o`` is already low from
+edge ``w``. A beat that moves at edge ``t0`` itself is the last one of the old
+run. A START is refused while STATUS.FLUSHING is high.
 
 10 Registers
 ============
