@@ -134,12 +134,12 @@ beside it, on the fixed seeds of the tests. Full-size runs use 16 clusters
 | Run-time stretch under bank contention | | 1.006 overall, 1.016 worst snippet | `make stretch` |
 | 4 KiB image, first R beat to last cluster claiming | about 530 cycles | 545 cycles | `make delivery` |
 | QUAR_SET and QUAR_CLR write to `disp_eligible_o`, idle ring, during a 4 KiB image and back to back | 24 cycles | 21 cycles (cluster 15) for both at 16 clusters, 7 at one cluster | `make cmd-latency` |
-| Clock, full size, slow corner, before layout | 333 MHz (3000 ps) | worst slack +598 ps on clk and +2,769 ps on wrck at ideal clocks, layout estimate met with 1 ps to spare | `make synth` |
+| Clock, full size, slow corner, before layout | 333 MHz (3000 ps) | worst slack +653 ps on clk and +2,769 ps on wrck at ideal clocks, layout estimate met with 1 ps to spare | `make synth` |
 | Clock of every unit after layout, WC and BC corners | 3000 ps on clk, 10,000 ps on wrck | no negative setup or hold slack, with every link between two units given one period (table under Layout) | `make pnr` |
-| Area, full size | | 913,489 cells, 192,494 flops, 133 macros, 250,420 um2 | `make synth` |
+| Area, full size | | 913,621 cells, 192,493 flops, 133 macros, 250,419 um2 | `make synth` |
 
 Synthesis does not repeat its slack exactly, and runs of `make synth` on
-nearly the same RTL have given between +268 ps and +598 ps on clk. The wrck
+nearly the same RTL have given between +268 ps and +653 ps on clk. The wrck
 slack is that of the one-period bound on the paths between the two clocks
 (Layout).
 
@@ -160,15 +160,15 @@ hold. The top level adds about 106,000 cells outside the units and no flops.
 | Unit | Instances | Cells each | Flops each | Macros each | Where the flops are |
 |---|---|---|---|---|---|
 | `cist_core_slice` | 64 | 10,231 | 2,382 | 1 (128 x 64 scratch) | MISR with its input stage 569, two read engines 2 x 373 (four-entry response queue and issue register), two line buffers 2 x 274, write engine 297, header copy 94, isolation 76, boot address 40 |
-| `cist_cluster_tester` | 16 | 7,338 | 1,928 | 4 (64 x 256 banks) | ring stop 909 (row assembly 256, four verdict entries of 128), scheduler with both headers and the passes held per core, four verdict builders of 134, arbiters |
-| `cist_regfile` | 1 | 14,947 | 3,452 | 1 (256 x 128 descriptors) | rotation table 2,048 (256 x 8), descriptor status 768 and written flags 256, configuration 191 |
-| `cist_fault_mgr` | 1 | 9,164 | 2,634 | 2 (256 x 64 pass maps) | syndrome log 2,048 (16 x 128), retry-queued flags 256, retry queue 141, verdict stage 128 |
-| `cist_ring_head` | 1 | 3,813 | 1,238 | 0 | verdict intake FIFO 1,024 (8 x 128), need mask, flit and signature stages |
-| `cist_lib_fetch` | 1 | 3,803 | 729 | 2 (rate FIFO) | three 128-bit beat stages 384, CRC, burst and wrapper framing state |
-| `cist_wrapper` | 1 | 2,036 | 642 | 0 | register crossing, image FIFO, synchronizers, TAP |
-| `cist_sequencer` | 1 | 1,691 | 488 | 0 | descriptor copy, passed and need masks, quarantine mirror, window, deadline and epoch counters |
+| `cist_cluster_tester` | 16 | 7,346 | 1,928 | 4 (64 x 256 banks) | ring stop 909 (row assembly 256, four verdict entries of 128), scheduler with both headers and the passes held per core, four verdict builders of 134, arbiters |
+| `cist_regfile` | 1 | 14,814 | 3,452 | 1 (256 x 128 descriptors) | rotation table 2,048 (256 x 8), descriptor status 768 and written flags 256, configuration 191 |
+| `cist_fault_mgr` | 1 | 9,260 | 2,634 | 2 (256 x 64 pass maps) | syndrome log 2,048 (16 x 128), retry-queued flags 256, retry queue 141, verdict stage 128 |
+| `cist_ring_head` | 1 | 3,865 | 1,238 | 0 | verdict intake FIFO 1,024 (8 x 128), need mask, flit and signature stages |
+| `cist_lib_fetch` | 1 | 3,796 | 728 | 2 (rate FIFO) | three 128-bit beat stages 384, CRC, burst and wrapper framing state |
+| `cist_wrapper` | 1 | 2,038 | 642 | 0 | register crossing, image FIFO, synchronizers, TAP |
+| `cist_sequencer` | 1 | 1,627 | 488 | 0 | descriptor copy, passed and need masks, quarantine mirror, window, deadline and epoch counters |
 
-In all, 913,489 cells, 192,494 flops, 133 macros and 250,420 um2. The
+In all, 913,621 cells, 192,493 flops, 133 macros and 250,419 um2. The
 cluster tester returns a buffer row straight from the bank RAM to the line
 buffer of the core port, which saves the 2,048 flops per cluster that held
 the row for one more cycle. Four other cuts were tried and are not in the
@@ -226,14 +226,14 @@ power grid via placed and no net touching another in extraction.
 | `cist_cluster_tester` | 17,860 | 4 | 8,368 | 47.7% | 295.0 | 44.2 | 509.3 | 13.1 | - | - | 0 | 0 |
 | `cist_regfile` | 17,670 | 1 | 3,811 | 47.1% | 559.6 | 48.8 | 657.0 | 17.7 | - | - | 0 | 0 |
 | `cist_sequencer` | 2,854 | 0 | 348 | 54.8% | 382.6 | 23.8 | 469.8 | 32.2 | - | - | 0 | 0 |
-| `cist_lib_fetch` | 4,006 | 2 | 1,002 | 47.9% | 248.0 | 29.1 | 398.0 | 9.7 | - | - | 0 | 0 |
+| `cist_lib_fetch` | 3,960 | 2 | 999 | 47.8% | 242.9 | 31.5 | 395.3 | 16.6 | - | - | 0 | 0 |
 | `cist_ring_head` | 5,145 | 0 | 715 | 49.9% | 317.2 | 18.1 | 428.3 | 41.9 | - | - | 0 | 0 |
 | `cist_fault_mgr` | 11,222 | 2 | 2,980 | 46.9% | 221.4 | 45.5 | 350.0 | 28.6 | - | - | 0 | 0 |
 | `cist_wrapper` | 2,378 | 0 | 338 | 48.8% | 212.8 | 38.8 | 366.1 | 28.6 | 848 | 51 | 0 | 0 |
 
 Cells include the buffers of the layout and leave out fillers and taps. A
 unit took 2 to 5 minutes on three cores, and the whole of `make pnr` about
-37 minutes with other jobs on the machine. The read return of the snippet
+23 minutes. The read return of the snippet
 buffer needs no register under these budgets. The bounds on the crossing of
 `cist_wrapper` are met with 848 ps to spare over both corners, on 163
 endpoints, and the widest spread over the bits of a Gray pointer is 51 ps.
@@ -522,7 +522,7 @@ do not meet, or have not shown, is listed below.
 | Behaviour without cover points | a close that abandons a wrapper fetch, a held QUAR_CLR and a close with a core bound are reached by their unit and top-level tests, but no cover point of `make coverage` counts them |
 | Crossing skew figure | the spread over the bits of a Gray pointer is taken from the launching clock pin without clock latency, and from the latest arrival of each bit, because the crossing has no hold check |
 | Command latency test | `t_cmd_latency` writes QUAR_SET and QUAR_CLR back to back only in runs of one kind, and shows the ring busy by the image fetch at the ports rather than by the flits |
-| Short resets in Verilator | before the subsystem checkers were mended, a one-cycle `rst_ni` driven from a rising edge made six of their assertions fire in the simulator but none in Verilator, and the cause was not found. Of the 20 assertions mended for it, 14 were mended by reading and were not seen to fire on legal input |
+| Short resets in Verilator | Verilator takes an assertion's `disable iff` as already true at the edge that samples a reset driven from a rising edge, where the simulator and the language standard do not (seen in a small module). A check that fires there on a one-cycle reset is therefore caught in the simulator alone: the manager's APB host hold check fired in the simulator and not in Verilator before it was mended. The same difference probably explains why six subsystem assertions fired in the simulator but none in Verilator before they were mended, which was not checked. Of the 20 subsystem assertions mended for it, 14 were mended by reading and were not seen to fire on legal input |
 | Subsystem X cells in Verilator | Verilator has no unknown value, so an unmasked X cell is a random bit there and the check that it corrupts the signature or the output beat only has force in the simulator |
 | Subsystem tests at the smallest size | `t_lbist_signature`, `t_lbist_registers`, `t_lbist_resets`, `t_lbist_snapshots`, `t_cmp_stalls` and `t_byp_stuck` also run at 16 chains, four channels and one domain. The other top-level tests, among them the abort, pop and late-grant tests, run at the default size only |
 | Subsystem equivalence with x as any value | the routed netlist is proved equal with each x of the RTL taken as any value. The x that the job reports in the RTL lie at the defaults of complete case statements and where the snapshot and output FIFOs index past their last slot, which the FIFO proofs show their pointers never reach, but the job itself does not show them unreachable. With x kept as a value of its own the equivalence job gave no answer in 900 s |
