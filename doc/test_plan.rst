@@ -68,13 +68,13 @@ fill it.
 
 ``unit-seq-fm`` also runs a second top, ``tb_seq_close``, in which the
 sequencer and the fault manager work with the real library fetch, fed by a
-stand-in of the wrapper crossing. Its twelve cases reach a fetch that waits for
+stand-in of the wrapper crossing. Its thirteen cases reach a fetch that waits for
 wrapper words, either as the first image of an epoch or as the snippet picked
 again after a first image has run. The epoch is then closed by
 CTRL.EPOCH_CLOSE, by a TEST_EN clear or by the deadline, before the ``sof``
-or after a ``sof`` and five words. In two of the cases the ring head holds
-ready low, so the close finds the first word offered, and that word must stay
-offered until the ring takes it. The tester pushes the rest of the image
+or after a ``sof`` and five words. In three of the cases the ring head holds
+ready low, so the close finds the first or the last word of the image offered,
+and that word must stay offered until the ring takes it. The tester pushes the rest of the image
 and the next epoch's image either when the close is requested or once it is
 complete. Each case checks the items below.
 

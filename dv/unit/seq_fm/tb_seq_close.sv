@@ -128,13 +128,14 @@ module tb_seq_close;
   bit          end_good      [        $];
   bit          end_exact     [        $];
   int          fetch_starts;
-  bit          ring_stall;
+  int          stall_at;
 
+  // With stall_at set the ring head stops taking words once that many words of
+  // the image have gone
   always @(posedge clk) begin
     if (!rst_n) begin
       img.ready <= 1'b0;
     end else begin
-      img.ready <= !ring_stall && ($urandom_range(0, 3) != 0);
       if (fetch_link.start_valid && fetch_link.start_ready) begin
         fetch_starts++;
       end
@@ -155,6 +156,8 @@ module tb_seq_close;
           words_now.push_back(img.data);
         end
       end
+      img.ready <= !((stall_at >= 0) && (words_now.size() >= stall_at))
+                   && ($urandom_range(0, 3) != 0);
     end
   end
 
@@ -236,7 +239,7 @@ module tb_seq_close;
     end_exact.delete();
     tokens_taken = 0;
     fetch_starts = 0;
-    ring_stall   = 0;
+    stall_at     = -1;
     tb_epochs    = 0;
     closes_done  = 0;
     passes       = 0;
@@ -281,14 +284,16 @@ module tb_seq_close;
   // set the tester pushes a start and a few words of the awaited image before
   // the close, and the rest of it after. With push_early set the tester pushes
   // as soon as the close is requested, otherwise once the close is complete.
-  // With offered set the ring head holds ready low, so the close finds the
-  // first word of the image offered, and takes it only after the close.
+  // With offered_word set the ring head stops taking words before that word,
+  // so the close finds it offered, and takes it only after the close.
   task automatic run_case(close_kind_e kind, bit after_sof, bit first_image, bit push_early,
-                          bit offered = 1'b0);
+                          int offered_word = -1);
     string        what;
+    bit           offered;
     int           images;
     int           pushed_after;
     int           left_before;
+    int           words_before;
     int           words_cut;
     int           tokens_left;
     logic [MAX_CORES-1:0] row;
@@ -297,9 +302,12 @@ module tb_seq_close;
     what = $sformatf("%s, %s, %s, %s%s", kind.name(), after_sof ? "after the sof" : "before the sof",
                      first_image ? "second image" : "first image",
                      push_early ? "pushes at the close" : "pushes after the close",
-                     offered ? ", word offered" : "");
-    words_cut   = !after_sof ? 0 : offered ? 1 : WORDS_BEFORE_CLOSE;
-    tokens_left = !after_sof ? 0 : offered ? WORDS_BEFORE_CLOSE - 1 : 0;
+                     (offered_word >= 0) ? $sformatf(", word %0d offered", offered_word) : "");
+    offered      = (offered_word >= 0);
+    words_before = (offered && (offered_word >= WORDS_BEFORE_CLOSE)) ? offered_word + 1
+                                                                     : WORDS_BEFORE_CLOSE;
+    words_cut    = !after_sof ? 0 : offered ? offered_word + 1 : WORDS_BEFORE_CLOSE;
+    tokens_left  = !after_sof ? 0 : offered ? words_before - offered_word - 1 : 0;
     $display("[%0d] close %s", cycle, what);
     reset_all();
     images = first_image ? 1 : 0;
@@ -325,11 +333,12 @@ module tb_seq_close;
               first_image ? DESC_GOOD : DESC_NEW);
 
     if (after_sof) begin
-      ring_stall = offered;
+      stall_at = offered_word;
       push_token(1'b1, 1'b0, '0);
-      push_words(0, WORDS_BEFORE_CLOSE);
+      push_words(0, words_before);
       left_before = 0;
-      while ((offered ? !(img.valid && !img.last) : (tokens.size() != 0))
+      while ((offered ? !(img.valid && !img.last && (words_now.size() == offered_word))
+                      : (tokens.size() != 0))
              && (left_before < STEP_LIMIT)) begin
         @(posedge clk);
         left_before++;
@@ -356,8 +365,8 @@ module tb_seq_close;
     if (offered) begin
       wait_cycles(10);
       expect_eq({what, ": offered word held over the close"}, img.valid && !img.last, 1);
-      expect_eq({what, ": offered word"}, img.data, image[0]);
-      ring_stall  = 0;
+      expect_eq({what, ": offered word"}, img.data, image[offered_word]);
+      stall_at    = -1;
       left_before = 0;
       while ((tokens.size() > tokens_left) && (left_before < STEP_LIMIT)) begin
         @(posedge clk);
@@ -372,7 +381,7 @@ module tb_seq_close;
       wait_for(closes_done, 1, CLOSE_LIMIT, {what, ": epoch close"});
     end
     if (after_sof) begin
-      push_words(WORDS_BEFORE_CLOSE, IMG_WORDS - WORDS_BEFORE_CLOSE);
+      push_words(words_before, IMG_WORDS - words_before);
     end
     push_image();
     pushed_after = tokens.size();
@@ -445,8 +454,9 @@ module tb_seq_close;
     run_case(CLOSE_TEST_EN, 1'b1, 1'b1, 1'b1);
     run_case(CLOSE_WRITE, 1'b0, 1'b0, 1'b0);
     run_case(CLOSE_DEADLINE, 1'b1, 1'b0, 1'b1);
-    run_case(CLOSE_WRITE, 1'b1, 1'b1, 1'b0, 1'b1);
-    run_case(CLOSE_DEADLINE, 1'b1, 1'b0, 1'b1, 1'b1);
+    run_case(CLOSE_WRITE, 1'b1, 1'b1, 1'b0, 0);
+    run_case(CLOSE_DEADLINE, 1'b1, 1'b0, 1'b1, 0);
+    run_case(CLOSE_TEST_EN, 1'b1, 1'b1, 1'b0, IMG_WORDS - 1);
 
     finish_run("seq_close");
   end
