@@ -790,6 +790,7 @@ The outcome of requests that meet on one resource is listed below.
    SUSPECT_CLR while the core is claimed           takes effect at once, later verdicts not suspect
    verdict and command for one core in one cycle   verdict judged on the old state, its update wins
    verdict and APB read of one pass bitmap row     order free, the read returns either value
+   grant in the cycle of the close command         the run starts on the closing image, the close waits
    two verdicts for one bitmap row                 applied in arrival order, both recorded
    first failure in the cycle of a retry pop       order free, queue judged before or after the pop
    grant sampled in the cycle of a rotate command  the run binds to the buffer active before the rotate
