@@ -363,6 +363,7 @@ of the specification are mapped below to their tests and cover points.
    free reports before a rotate comes back         every top-level test                ``c_stale_guard``
    a drain that outlasts DRAIN_LIMIT               ``t_abort_corners``                 ``c_drain_expired``
    software and verdict quarantine in one cycle    none yet                            none yet
+   a grant in the cycle of the close command       none yet                            none yet
    QUAR_CLR while the core is claimed              ``t_quar_clr_claimed``,             none
                                                    ``unit-cluster``
    QUAR_SET while a QUAR_CLR is held               ``unit-cluster``                    none

@@ -520,6 +520,7 @@ do not meet, or have not shown, is listed below.
 | Tag wrap with moved windows | `t_tag_wrap` keeps TEST_BASE and SCR_BASE fixed, because the core model checks boot addresses and trace PCs against one TEST_BASE. It shows that no core runs the old image, so a moved window cannot reach a run |
 | Ready buffer freed at an open | the cluster frees a ready buffer at EPOCH_OPEN when its tag differs from the new one. This is safe because the sequencer never opens twice without a close and never streams before its open command has gone round the ring, which was read from the sequencer and is not checked by an assertion or proof |
 | Behaviour without cover points | a close that abandons a wrapper fetch, a held QUAR_CLR and a close with a core bound are reached by their unit and top-level tests, but no cover point of `make coverage` counts them |
+| Close and grant corners not reached | no test closes an epoch in the two cycles after the last word of a wrapper image, where the image still ends by its CRC, and none grants a core in the cycle in which the close command reaches its cluster, where the run starts on the closing image and the close waits for it. Both outcomes were read from the RTL. The cluster unit bench's model also predicts the retiring buffer at a close from the bound count alone, without a bind in that cycle, which no case reaches |
 | Crossing skew figure | the spread over the bits of a Gray pointer is taken from the launching clock pin without clock latency, and from the latest arrival of each bit, because the crossing has no hold check |
 | Command latency test | `t_cmd_latency` writes QUAR_SET and QUAR_CLR back to back only in runs of one kind, and shows the ring busy by the image fetch at the ports rather than by the flits |
 | Short resets in Verilator | Verilator takes an assertion's `disable iff` as already true at the edge that samples a reset driven from a rising edge, where the simulator and the language standard do not (seen in a small module). A check that fires there on a one-cycle reset is therefore caught in the simulator alone: the manager's APB host hold check fired in the simulator and not in Verilator before it was mended. The same difference probably explains why six subsystem assertions fired in the simulator but none in Verilator before they were mended, which was not checked. Of the 20 subsystem assertions mended for it, 14 were mended by reading and were not seen to fire on legal input |
