@@ -524,6 +524,7 @@ do not meet, or have not shown, is listed below.
 | Crossing skew figure | the spread over the bits of a Gray pointer is taken from the launching clock pin without clock latency, and from the latest arrival of each bit, because the crossing has no hold check |
 | Command latency test | `t_cmd_latency` writes QUAR_SET and QUAR_CLR back to back only in runs of one kind, and shows the ring busy by the image fetch at the ports rather than by the flits |
 | Short resets in Verilator | Verilator takes an assertion's `disable iff` as already true at the edge that samples a reset driven from a rising edge, where the simulator and the language standard do not (seen in a small module). A check that fires there on a one-cycle reset is therefore caught in the simulator alone: the manager's APB host hold check fired in the simulator and not in Verilator before it was mended. The same difference probably explains why six subsystem assertions fired in the simulator but none in Verilator before they were mended, which was not checked. Of the 20 subsystem assertions mended for it, 14 were mended by reading and were not seen to fire on legal input |
+| Subsystem transfers across a reset | the tests hold writes to RESET_WIDTH and IRQ_ENABLE and reads of VERSION and STATUS in their access phase across `rst_ni`. A write-one-to-clear, a write to a read-only register and a CMD write held across the reset take the same decode and were judged by reading |
 | Subsystem X cells in Verilator | Verilator has no unknown value, so an unmasked X cell is a random bit there and the check that it corrupts the signature or the output beat only has force in the simulator |
 | Subsystem tests at the smallest size | `t_lbist_signature`, `t_lbist_registers`, `t_lbist_resets`, `t_lbist_snapshots`, `t_cmp_stalls` and `t_byp_stuck` also run at 16 chains, four channels and one domain. The other top-level tests, among them the abort, pop and late-grant tests, run at the default size only |
 | Subsystem equivalence with x as any value | the routed netlist is proved equal with each x of the RTL taken as any value. The x that the job reports in the RTL lie at the defaults of complete case statements and where the snapshot and output FIFOs index past their last slot, which the FIFO proofs show their pointers never reach, but the job itself does not show them unreachable. With x kept as a value of its own the equivalence job gave no answer in 900 s |
