@@ -17,10 +17,13 @@ include dv/cov/lbist_cov.mk
 
 # Sources and runs of each unit test. A run is one word, its plusargs joined
 # by commas.
-COVERAGE_UNITS := seq_fm cluster core_slice regfile lib_fetch ring_head wrapper
+COVERAGE_UNITS := seq_fm seq_close cluster core_slice regfile lib_fetch ring_head wrapper
 
 COVERAGE_SRC_seq_fm      := -f dv/unit/seq_fm/seq_fm.f --top-module tb_seq_fm
 COVERAGE_RUNS_seq_fm     := +verilator+seed+1 +verilator+seed+2 +verilator+seed+3
+
+COVERAGE_SRC_seq_close   := -f dv/unit/seq_fm/seq_fm.f --top-module tb_seq_close
+COVERAGE_RUNS_seq_close  := +verilator+seed+1
 
 COVERAGE_SRC_cluster     := -f dv/unit/cluster/cist_cluster_tb.f --top-module cist_cluster_tb
 COVERAGE_RUNS_cluster    := +verilator+seed+1 +verilator+seed+2 +verilator+seed+3
