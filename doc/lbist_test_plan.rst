@@ -396,7 +396,7 @@ points. The measured figures are given below.
    ================  =======================  ==================
    lines             702 of 702 (100.0%)      ``make coverage``
    branches          307 of 307 (100.0%)      ``make coverage``
-   cover points      32 of 32                 ``make coverage``
+   cover points      35 of 35                 ``make coverage``
    ================  =======================  ==================
 
 6 Results

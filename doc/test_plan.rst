@@ -510,7 +510,7 @@ is at 100% of its lines and branches.
    ``rtl/global/cist_sequencer.sv``    312 of 314 (99.4%)     111 of 114 (97.4%)
    ``rtl/core/cist_core_steer_wr.sv``  76 of 76 (100%)        41 of 42 (97.6%)
    ``rtl/core/cist_misr.sv``           62 of 62 (100%)        13 of 14 (92.9%)
-   total of ``rtl/``                   2042 of 2044 (99.9%)   916 of 921 (99.5%)
+   total of ``rtl/``                   2049 of 2051 (99.9%)   922 of 927 (99.5%)
    ==================================  =====================  =====================
 
 The open holes are listed below with the test that would close each.

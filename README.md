@@ -103,7 +103,7 @@ Everything runs from the repository root.
 | `make test-full` | the top-level tests of `dv/tb/tb.mk` at 16 clusters |
 | `make abort-full`, `make jobloss`, `make coverage-target`, `make stretch`, `make delivery`, `make cmd-latency`, `make campaign` | the full-size measurements below |
 | `make images` | snippets, commit logs, golden signatures and images |
-| `bash .ci/run` | what CI runs, ending with `N passed, N failed` (230 passed, 0 failed and no known issue in a fresh clone with an empty HOME, in about 25 minutes on 8 cores) |
+| `bash .ci/run` | what CI runs, ending with `N passed, N failed` (236 passed, 0 failed and no known issue in a fresh clone with an empty HOME, in about 28 minutes on 8 cores) |
 
 The house tools and their commands are in [tools/](tools/README.rst).
 
@@ -271,7 +271,7 @@ of the release RTL.
 | `t_short_resets`, `t_tag_wrap` and `t_quar_clr_claimed` at 16 clusters | pass | `make full-t_short_resets`, `full-t_tag_wrap`, `full-t_quar_clr_claimed` |
 | Fault campaign at 16 clusters: 16 permanent faults (4 of each kind) under 70% load | all 16 quarantined in their first epoch, none in the fault-free run | `make campaign` |
 | Formal proofs (ownership, abort bound, slot accounting, FIFOs, exactly-once recording, wrapper crossing) | 30 of 30 pass (19 proofs, cover and reach checks, 10 simulation runs of the same properties). The token order through the wrapper crossing is proved by k-induction with invariants on its pointers and handshake. The search that reaches the fault manager's recording path runs on a 16-entry library, whose pass map clears take 16 cycles instead of 256, and breaks its assertion at step 37 | `make formal` |
-| Line and branch coverage of the manager's RTL in Verilator, unit and one-cluster top-level tests | 99.9% of lines (2,042 of 2,044), 99.5% of branches (916 of 921), 77 of 77 cover points | `make coverage` |
+| Line and branch coverage of the manager's RTL in Verilator, unit and one-cluster top-level tests | 99.9% of lines (2,049 of 2,051), 99.5% of branches (922 of 927), 77 of 77 cover points | `make coverage` |
 | Mutants (36 deliberate test bugs, 6 of them in the wrapper) | 33 killed, 3 proved equivalent (m22, m35, m36), none waived | `make mutants`, `make mutant-eqv-m35`, `make mutant-eqv-m36` |
 | Murphi models of the claim protocol and the buffer handoff | pass, with every switched-off rule failing as expected | `make model` |
 | Equivalence of each unit's routed netlist with its RTL, 8 units at the 16-cluster parameters | 8 of 8 equivalent, on the layouts of the table under Layout | `make pnr-eqv` in `make pnr` |
@@ -482,7 +482,7 @@ fixed seeds with the bound checkers on.
 | Unit tests of the partition domain (2,000 runs a seed, every cause in every phase) and of the register file and header | pass | `make unit-lbist-own`, `make unit-lbist-regfile` |
 | Logic BIST top-level tests: signatures, faults, X cells, snapshots, pops meeting a push, registers, abort (also after the last shift pulse), resets, release | 9 of 9 pass in both simulators, and signature, registers, resets and snapshots also at the smallest size | `make lbist-tests` |
 | Compression and bypass top-level tests: stalls, cubes, X behind the mask, capture control, abort with a full FIFO, abort in every phase, grant after the last shift pulse, subsystem reset mid-stream, mode changes, no flow control, throughput, stuck cell in bypass, longest bypass | 14 of 14 pass in both simulators, two also at the smallest size | `make lbist-stream-tests` |
-| Line and branch coverage of `rtl/lbist/` and the clock gate wrapper in Verilator, unit and top-level tests | 100.0% of lines (702 of 702), 100.0% of branches (307 of 307), 32 of 32 cover points, with two default arms of complete state decodes excluded | `make coverage` |
+| Line and branch coverage of `rtl/lbist/` and the clock gate wrapper in Verilator, unit and top-level tests | 100.0% of lines (702 of 702), 100.0% of branches (307 of 307), 35 of 35 cover points, with two default arms of complete state decodes excluded | `make coverage` |
 | Formal proofs at small sizes: exclusive ownership, handshake and release within 48 cycles at every settle time and reset width (16 chains, one and four channels, one and two domains), and the stream port's beat order, reservation, flush and quiet ports (two channels, the output FIFO at its depth of six) | 7 proofs and 2 cover checks pass, every proof unbounded (k-induction) | `make formal` |
 | The same properties as concurrent assertions in the simulator | pass on `t_lbist_abort`, `t_lbist_release`, `t_lbist_resets`, `t_cmp_abort` and `t_cmp_reset` (ownership, two also in Verilator) and on `t_cmp_stalls`, `t_cmp_abort`, `t_cmp_reset` and `t_cmp_throughput` (stream) | `make formal` |
 | Murphi model of the handshake and release | pass, and each of three switched-off rules gives its counterexample | `make model` |
