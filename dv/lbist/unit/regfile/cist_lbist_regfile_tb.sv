@@ -258,8 +258,8 @@ module cist_lbist_regfile_tb
   // the edge with blocking assignments, the same way in both simulators.
   longint done_edge;
 
-  task automatic xfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
-                      input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+  task automatic drive_setup(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                             input logic [3:0] strb);
     apb.psel    = 1'b1;
     apb.penable = 1'b0;
     apb.pwrite  = write;
@@ -267,11 +267,10 @@ module cist_lbist_regfile_tb
     apb.pwdata  = write ? wdata : 32'($urandom);
     apb.pstrb   = write ? strb : 4'h0;
     apb.pprot   = 3'($urandom);
-    @(posedge clk);
-    #1;
-    apb.penable = 1'b1;
-    @(negedge clk);
-    if (apb.pready !== 1'b1) fail($sformatf("wait state on %h", addr));
+  endtask
+
+  // Takes the result at the completing edge and ends the transfer after it
+  task automatic finish_xfer(output logic [31:0] rdata, output bit err);
     rdata     = apb.prdata;
     err       = apb.pslverr;
     done_edge = edges + 1;
@@ -279,6 +278,17 @@ module cist_lbist_regfile_tb
     #1;
     apb.psel    = 1'b0;
     apb.penable = 1'b0;
+  endtask
+
+  task automatic xfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                      input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+    drive_setup(write, addr, wdata, strb);
+    @(posedge clk);
+    #1;
+    apb.penable = 1'b1;
+    @(negedge clk);
+    if (apb.pready !== 1'b1) fail($sformatf("wait state on %h", addr));
+    finish_xfer(rdata, err);
   endtask
 
   task automatic write(input logic [11:0] addr, input logic [31:0] wdata, input bit expect_err);
@@ -536,13 +546,7 @@ module cist_lbist_regfile_tb
       end
       if (setup_at == SETUP_AFTER) rst_n = 1'b1;
     end
-    apb.psel    = 1'b1;
-    apb.penable = 1'b0;
-    apb.pwrite  = write;
-    apb.paddr   = addr;
-    apb.pwdata  = write ? wdata : 32'($urandom);
-    apb.pstrb   = write ? 4'hF : 4'h0;
-    apb.pprot   = 3'($urandom);
+    drive_setup(write, addr, wdata, 4'hF);
     @(posedge clk);
     #1;
     apb.penable = 1'b1;
@@ -564,13 +568,7 @@ module cist_lbist_regfile_tb
       @(posedge clk);
       #1;
     end
-    rdata     = apb.prdata;
-    err       = apb.pslverr;
-    done_edge = edges + 1;
-    @(posedge clk);
-    #1;
-    apb.psel    = 1'b0;
-    apb.penable = 1'b0;
+    finish_xfer(rdata, err);
   endtask
 
   task automatic expect_reset_xfer(input setup_at_e setup_at, input int width, input bit write,
