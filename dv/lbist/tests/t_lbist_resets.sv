@@ -164,23 +164,17 @@ module t_lbist_resets #(
     tb.env.interrupt_run(cfg, CUT_RESET, CUT_GRANT, 0, "rst_ni at the grant edge", cycles_taken);
     tb.env.interrupt_run(cfg, CUT_RESET, CUT_AFTER, 1, "rst_ni in setup", cycles_taken);
 
-    // APB in the first cycle after rst_ni during a run
-    tb.env.build_partition(cfg);
-    tb.env.program_registers(cfg);
-    tb.env.start();
-    tb.env.wait_edge(tb.env.start_edge + 30);
-    pulse_reset(1'b0, 2);
-    access_after_reset("rst_ni during a run", 1'b1);
-    tb.env.wait_idle(value);
-
-    // rst_ni of one cycle during a run
-    tb.env.build_partition(cfg);
-    tb.env.program_registers(cfg);
-    tb.env.start();
-    tb.env.wait_edge(tb.env.start_edge + 30);
-    pulse_reset(1'b0, 1);
-    access_after_reset("rst_ni of one cycle during a run", 1'b1);
-    tb.env.wait_idle(value);
+    // rst_ni of two cycles and of one during a run, APB in the first cycle after
+    for (int width = 2; width >= 1; width--) begin
+      tb.env.build_partition(cfg);
+      tb.env.program_registers(cfg);
+      tb.env.start();
+      tb.env.wait_edge(tb.env.start_edge + 30);
+      pulse_reset(1'b0, width);
+      access_after_reset(width == 1 ? "rst_ni of one cycle during a run" : "rst_ni during a run",
+                         1'b1);
+      tb.env.wait_idle(value);
+    end
 
     // rst_ni of one cycle from a rising edge during a run, on a shift pulse
     // and between two, with a MISR seed that the reset clears
