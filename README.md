@@ -268,7 +268,7 @@ of the release RTL.
 | Unit tests of register file, sequencer with fault manager, library fetch, ring head, cluster tester, core slice and wrapper | pass | `make test` |
 | Top-level tests at one cluster (smoke, pass-through, AXI latency, image errors, resets and resets of one cycle, aborts, rotation, the grant in the rotate cycle, epochs, the epoch tag coming round, a close while a wrapper image is awaited, faults, QUAR_CLR of a claimed core, wrapper, targets, quarantine command latency) | pass | `make test` |
 | Top-level tests of `dv/tb/tb.mk` at 16 clusters (smoke, pass-through, AXI latency, image errors, first cycle after reset, image delivery, aborts, faults) | 8 of 8 pass. `t_passthru` waits for its epoch up to 19.3 M cycles, the coverage model's 99.9th percentile of the time to the last pair (`make stoch-passthru`) plus 10%, and its epoch closed complete after 3,810,720 cycles with all 384 pairs passed | `make test-full` |
-| `t_short_resets`, `t_tag_wrap` and `t_quar_clr_claimed` at 16 clusters | pass | `make full-t_short_resets`, `full-t_tag_wrap`, `full-t_quar_clr_claimed` |
+| `t_short_resets`, `t_tag_wrap`, `t_quar_clr_claimed` and `t_close_wrapper_wait` at 16 clusters | pass | `make full-t_short_resets`, `full-t_tag_wrap`, `full-t_quar_clr_claimed`, `full-t_close_wrapper_wait` |
 | Fault campaign at 16 clusters: 16 permanent faults (4 of each kind) under 70% load | all 16 quarantined in their first epoch, none in the fault-free run | `make campaign` |
 | Formal proofs (ownership, abort bound, slot accounting, FIFOs, exactly-once recording, wrapper crossing) | 30 of 30 pass (19 proofs, cover and reach checks, 10 simulation runs of the same properties). The token order through the wrapper crossing is proved by k-induction with invariants on its pointers and handshake. The search that reaches the fault manager's recording path runs on a 16-entry library, whose pass map clears take 16 cycles instead of 256, and breaks its assertion at step 37 | `make formal` |
 | Line and branch coverage of the manager's RTL in Verilator, unit and one-cluster top-level tests | 99.9% of lines (2,049 of 2,051), 99.5% of branches (922 of 927), 77 of 77 cover points | `make coverage` |
