@@ -103,7 +103,7 @@ Everything runs from the repository root.
 | `make test-full` | the top-level tests of `dv/tb/tb.mk` at 16 clusters |
 | `make abort-full`, `make jobloss`, `make coverage-target`, `make stretch`, `make delivery`, `make cmd-latency`, `make campaign` | the full-size measurements below |
 | `make images` | snippets, commit logs, golden signatures and images |
-| `bash .ci/run` | what CI runs, ending with `N passed, N failed` (236 passed, 0 failed and no known issue in a fresh clone with an empty HOME, in about 28 minutes on 8 cores) |
+| `bash .ci/run` | what CI runs, ending with `N passed, N failed` (236 passed, 0 failed and no known issue in a fresh clone with an empty HOME, in about 31 minutes on 8 cores) |
 
 The house tools and their commands are in [tools/](tools/README.rst).
 
