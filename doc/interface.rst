@@ -415,7 +415,8 @@ executes the snippet from ``TEST_BASE + entry offset``. ``core_test_boot_o``
 is high from the first cycle of INIT until the claim leaves RELEASE or ABORT
 (it falls when the core reset is released, or on entry to FENCE).
 ``core_boot_addr_o`` holds that address from the second cycle of INIT for as
-long.
+long, except that a manager reset clears it, with TEST_BASE and the header it
+is formed from, while the aborted core is held in reset.
 
 RUN ends with a verdict as listed in section 8.4. In END the core reset is
 asserted, local read responses still owed are dropped and the verdict is
